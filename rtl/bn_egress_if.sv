@@ -1,0 +1,47 @@
+// Egress credits and sent counts between bn_ord's read half and bn_tx
+
+interface bn_egress_if;
+  import bn_pkg::*;
+
+  // Remaining transmit credits, saturated, all ones when infinite
+  logic [CRED_HDR_W-1:0] ph_avail;
+  logic [CRED_DATA_W-1:0] pd_avail;
+  logic [CRED_HDR_W-1:0] nph_avail;
+  logic [CRED_DATA_W-1:0] npd_avail;
+  logic [CRED_HDR_W-1:0] cplh_avail;
+  logic [CRED_DATA_W-1:0] cpld_avail;
+
+  // Credits spent by a TLP whose first beat the controller took
+  logic take;
+  bn_class_e take_class;
+  logic [CRED_DATA_W-1:0] take_data;
+
+  // A forwarded or internal posted TLP has left completely
+  logic p_sent;
+
+  modport ord(
+      output ph_avail,
+      output pd_avail,
+      output nph_avail,
+      output npd_avail,
+      output cplh_avail,
+      output cpld_avail,
+      input take,
+      input take_class,
+      input take_data,
+      input p_sent
+  );
+
+  modport tx(
+      input ph_avail,
+      input pd_avail,
+      input nph_avail,
+      input npd_avail,
+      input cplh_avail,
+      input cpld_avail,
+      output take,
+      output take_class,
+      output take_data,
+      output p_sent
+  );
+endinterface

@@ -1,0 +1,22 @@
+rtl/bn_pkg.sv
+rtl/bn_tlp_if.sv
+rtl/bn_beat_if.sv
+rtl/bn_hdr_if.sv
+rtl/bn_slot_if.sv
+rtl/bn_ingress_if.sv
+rtl/bn_egress_if.sv
+rtl/bn_npt_alloc_if.sv
+rtl/bn_cfg_if.sv
+rtl/bn_sync.sv
+rtl/bn_rst_sync.sv
+rtl/bn_clk_gate.sv
+rtl/bn_rf_2c.sv
+rtl/bn_ram_1p.sv
+rtl/bn_rx.sv
+rtl/bn_xlat.sv
+rtl/bn_ord.sv
+rtl/bn_npt.sv
+rtl/bn_tx.sv
+rtl/bn_regs.sv
+rtl/bn_pm.sv
+rtl/bn_top.sv
