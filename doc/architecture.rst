@@ -1,0 +1,148 @@
+========================
+Bernina-NTB architecture
+========================
+
+Bernina-NTB joins two PCIe endpoint controllers, side A and side B, at the
+transaction layer. Each side runs on its own controller's user clock, and the
+two clocks are asynchronous. TLP traffic crosses between them only inside the
+queue unit of each direction, so every other unit runs on one clock. The
+ports, registers and rules that you see from outside are given in the
+Bernina-NTB interface specification. This page describes the units, for
+integration and debug.
+
+Block diagram
+=============
+
+::
+
+               a_clk domain              :              b_clk domain
+                                         :
+  A RX -> u_rx_a -> u_xlat_a -> u_ord_ab ~~> u_ord_ab ---> u_tx_b ------> B TX
+                       |        (write)  :   (read)          |
+                       v                 :     |             v
+                   u_regs_a              :     | tag and   u_regs_b
+                                         :     v space       |
+                                         :   u_npt_ab <------|------ B RX (u_rx_b, Cpl)
+                                         :     |             |
+                                         :     v             v
+  A TX <- u_tx_a <------------- u_ord_ba <~~ u_ord_ba <------+
+                                (read)   :   (write)
+                                         :
+  u_pm_a                                 :   u_pm_b
+
+The picture is symmetric, and only the paths that serve A's requests are
+drawn. B's own requests take the mirror path from u_rx_b through u_xlat_b
+into u_ord_ba. The suffix ``ab`` names traffic that enters at side A and
+leaves at side B. u_npt_ab tracks the reads that A's hosts issue through the
+bridge. It runs in ``b_clk`` because those reads are issued on B's link and
+B's completions arrive there. u_tx_b hands A's internal operations (peer
+doorbells, scratchpads and messages) to u_regs_b instead of B's link. The
+completions that u_npt_ab stores, and u_regs_b's answers to A's peer register
+reads, return to A through the completion queue of u_ord_ba. u_pm_a and
+u_pm_b watch the traffic toward their own side.
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Instance
+     - Clock
+     - Function
+   * - u_rx_a, u_rx_b
+     - own side
+     - Header decode, BAR hit, length, 4 KB and window checks,
+       classification, poisoned-TLP policy, unsupported-request detection,
+       per-channel admission
+   * - u_xlat_a, u_xlat_b
+     - own side
+     - BAR2 and BAR4 windows, requester-ID table, 64-bit translation in two
+       stages, 3DW and 4DW header format
+   * - u_ord_ab, u_ord_ba
+     - write half in the ingress clock, read half in the egress clock
+     - Posted, non-posted and completion queues across one asynchronous
+       crossing, PCIe ordering, egress credit accounting and selection
+   * - u_npt_ab, u_npt_ba
+     - egress side of the request
+     - Tag remapping, completion buffer in SRAM macros, space reservation,
+       byte counting, completion timeout, synthesized completions
+   * - u_tx_a, u_tx_b
+     - own side
+     - Header rewrite, requester ID and tag restoration, arbitration among
+       forwarded TLPs, generated completions and register read responses,
+       hand-off of internal operations to the register file
+   * - u_regs_a, u_regs_b
+     - own side
+     - BAR0 register file of one side, doorbells, scratchpads, messages,
+       tables, error report, MSI-X requests with coalescing
+   * - u_pm_a, u_pm_b
+     - own side
+     - Idle detection, datapath clock enables, L1 permit, wake, link-down
+       containment
+
+Every unit is one module of the same name, without the instance suffix. The
+units are connected through SystemVerilog interfaces, and the ports of
+``bn_top`` are flat. The file list is ``rtl/bn_top.f``.
+
+Storage, clock gates and synchronizers are placed only through these
+wrappers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Wrapper
+     - Use
+   * - bn_ram_1p
+     - One-port SRAM macro, the completion buffer data and header stores
+   * - bn_rf_2c
+     - Dual-clock flop array of at most 4,096 bits, the queue storage of
+       each crossing
+   * - bn_clk_gate
+     - Integrated clock gate of one datapath group
+   * - bn_sync
+     - Level synchronizer for status bits and Gray-coded counts
+   * - bn_rst_sync
+     - Reset synchronizer, asynchronous assertion and synchronous release
+
+Clock domains
+=============
+
+Each side has one clock and one reset. Only bn_ord carries TLPs between the
+domains. Its crossings are store-and-forward, and Gray-coded counts of
+complete TLPs cross through bn_sync, so a TLP becomes visible on the far side
+only after its last beat is written. A few level status bits cross as well:
+whether the other side is down or in reset, its tag quarantine and busy
+state, and its bus master enable and size settings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Clock
+     - Logic
+   * - ``a_clk``
+     - u_rx_a, u_xlat_a, u_regs_a, u_tx_a, u_pm_a, u_npt_ba, write half of
+       u_ord_ab, read half of u_ord_ba
+   * - ``b_clk``
+     - u_rx_b, u_xlat_b, u_regs_b, u_tx_b, u_pm_b, u_npt_ab, write half of
+       u_ord_ba, read half of u_ord_ab
+   * - ``a_clk`` gated, ingress
+     - Payload writes from the landing register into the posted queue,
+       completion writes into the buffer of u_npt_ba
+   * - ``a_clk`` gated, egress
+     - Queue array reads toward A, completion buffer drain, completion
+       queue writes, transmit payload pipeline
+
+``b_clk`` is gated the same way. Control state (valids, counters, registers,
+tag tables, credit counters and synchronizers) stays on the free-running
+clock, so a gated group never holds up its own wake-up.
+
+Each side's reset is released through bn_rst_sync and used synchronously. A
+reset of one side is seen by the other side as a link down of that side, and
+the halves of the crossings in the other domain enter a held reset at a TLP
+boundary. For timing, the two clocks have no paths between them except
+through bn_sync and the dual-clock arrays, and every such path should be
+constrained as asynchronous.

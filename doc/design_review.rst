@@ -1,0 +1,238 @@
+=============
+Design review
+=============
+
+The plan of Bernina-NTB was reviewed before design work began, by reviewers
+who had no part in it and saw only the requirements and the plan. They worked
+concrete cases through it step by step and recomputed its budgets. Every
+finding below was shown with a failing case, and the plan was changed to fix
+it. A second review of the changed plan found the cases R-1 to R-6. The
+Bernina-NTB interface specification describes the design as fixed.
+
+The last column names the test or run that covers each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - D-1
+     - Ingress goes idle and its clock enable falls. Receive ready was
+       qualified by that enable, so every ready drops, the controller never
+       raises valid, and the enable, which only a valid could raise, never
+       rises again. Register-file completions and the completion-buffer
+       drain, whose producers sit in another gated group, lock the same way.
+     - Hang
+     - Receive ready comes from free-running admission counters. Beats land
+       in a register outside the gated groups. Every producer into a gated
+       group requests its enable and holds its item until the enable is up.
+     - Top-level test with idle gaps of every length on every channel, a
+       peer scratchpad read and a read burst ending while the other side is
+       idle, clock gating on (make test-top, power test)
+   * - D-2
+     - At 10% load the ingress enable stays on for four beats plus the
+       receive, translation, write and count stages and the fall delay,
+       12 to 14 cycles per write against the 12 allowed.
+     - Target missed
+     - Header and payload take separate paths. Payload goes from the landing
+       register straight into the queue array, so the wide path is clocked
+       about once per beat. An enable falls in the cycle after its last
+       request clears.
+     - Power test at 10% load measuring every enable (make test-top)
+   * - D-3
+     - A read of A's hosts is outstanding at B, nothing is queued toward A,
+       and L1 is permitted. The link still reads L0 during the L1 entry
+       handshake, so the completion that arrives then raises no wake, and
+       it is stranded once the link reaches L1. A doorbell toward a side
+       entering L1 is lost the same way.
+     - Hang
+     - L1 permit also requires that no read of the side's hosts is
+       outstanding on the other side. Wake is a level, asserted while work is
+       pending toward a side whose link is in L1, and held until L0.
+     - Top-level test with a completion and a doorbell arriving at every
+       offset of the controller model's L1 entry handshake (make test-top,
+       power test)
+   * - D-4
+     - Waiting requests and completions compare a snapshot of the posted
+       sequence number with a finite sent count. A read that waits 675
+       cycles for a tag sees 83 writes pass a 4-bit count and stays blocked,
+       or a plain compare lets it pass two earlier writes. An ID-based
+       ordering entry left alone during a long burst wraps the same way.
+     - Hang or ordering violation
+     - Sequence numbers are log2(posted capacity) + 2 bits wide. Each waiting
+       entry has a cleared flag, set by parallel compares with every
+       departing posted TLP. Requester-ID entries have pending bits cleared
+       the same way.
+     - Murphi model of egress selection with posted traffic overtaking a
+       waiting read by more than the queue capacity (make model). Top-level
+       test with all tags busy while a long write burst passes waiting
+       reads, with and without IDO (make test-top)
+   * - D-5
+     - Software moves a requester-ID table entry while writes of that
+       requester are queued. An IDO completion reads the stale entry, or
+       misses the table, and passes those writes.
+     - Ordering violation
+     - Any requester-ID table write marks every entry pending at the last
+       posted TLP written and sets a miss barrier that a missing ID must
+       wait for.
+     - Top-level test of a table rewrite with IDO completions and queued
+       writes from the moved requester (make test-top)
+   * - D-6
+     - A host writes a segment base and then writes through that segment.
+       The register commits at the end of the header pipeline, after the
+       data write was translated with the old base, so the data lands in the
+       old buffer. Enabling a segment or adding a requester ID and using it
+       at once gives a false unsupported request.
+     - Data corruption
+     - A BAR0 write to a register that admission or translation reads holds
+       every receive ready low until it has taken effect.
+     - Top-level test of table, limit and enable writes followed back to
+       back by traffic that uses them (make test-top)
+   * - D-7
+     - A 2-byte read gets a completion with Byte Count 2 and Length 1 DW. A
+       rule that ends the read when the byte count equals the completion's
+       length never frees the tag, which later times out and sends a
+       Completer Abort to a reused tag of the requester.
+     - Protocol violation, data corruption
+     - The expected byte count is computed at issue from Length and both
+       byte enables. A completion ends the read when it brings that count to
+       zero.
+     - Tests of 1, 2 and 3-byte reads, zero-length reads and partial last
+       dwords, split and unsplit (make test-npt, make test-top)
+   * - D-8
+     - A reset of side A holds the read half of the A-to-B crossing while
+       B's transmit port is two beats into a four-beat write, so the port
+       stalls mid-TLP or the next TLP fills the tail. A held write half takes
+       the tail of a cut TLP and publishes it with a stale header.
+     - Data corruption, protocol violation
+     - The held reset applies only at TLP boundaries. A read half finishes
+       its TLP, and a write half rolls back an incomplete one and ignores
+       beats until a start of TLP. While the other half is held, posted
+       requests toward it are dropped and counted and non-posted ones get
+       UR at ingress. Local BAR0 traffic is served.
+     - Top-level test of a reset of each side in mid-traffic, with
+       multi-beat TLPs in flight both ways and an access in the first cycle
+       after each reset (make test-top)
+   * - D-9
+     - Side A is reset alone with its link up while a 512-byte read from B
+       is outstanding on A's link. The restarted free list issues tag 0 to a
+       4-byte read, and the late 512-byte completion matches it, delivers
+       wrong data and overruns its one-line reservation. A timed-out tag
+       reused under load meets its late completion the same way.
+     - Data corruption
+     - A timed-out tag is quarantined for a second timeout interval. After
+       reset every tag starts quarantined and reads toward that link get UR
+       until it ends. Each completion is checked against its tag's remaining
+       bytes and reserved lines and dropped as unexpected if it does not fit.
+     - Completion-path tests of a late completion after a timeout at 8
+       tags, a reset with the link up and completions still owed, and an
+       oversized completion (make test-npt)
+   * - D-10
+     - A UR or CA completion, a timeout or a link-down flush stores no data,
+       and an unaligned read answered by one completion stores 8 of its 9
+       reserved lines. The rest never returns, so after 64 failed reads or
+       512 unaligned ones the buffer has no free line.
+     - Hang
+     - Each tag counts reserved and stored lines, and freeing a tag returns
+       the lines reserved but never written. Free, reserved-unwritten and
+       stored lines add up to the buffer size in every cycle, as an
+       assertion.
+     - Line-count assertion in the completion-path checker, and a test of
+       many failed and unaligned reads followed by a read burst (make
+       test-npt)
+   * - D-11
+     - A posted queue sized as round trip plus one TLP holds 8 beats, but the
+       reservation loop takes 21 to 23 cycles, so only two writes are in
+       flight and posted throughput reaches about 75%. A completion queue of
+       4 headers reaches 74% of the read target with 64-byte completions.
+       Deeper posted queues break the latency target when full.
+     - Target missed
+     - Posted data holds MPS/64 + 8 beats and at least 4 headers, and space
+       returns per beat. The completion queue holds at least 12 beats and 6
+       headers. Deeper storage is capped by the read-side backlog.
+     - Throughput and latency tests with the clocks 0.5% apart and transmit
+       backpressure (make test-top, posted and read performance tests)
+   * - D-12
+     - The link-down drain bound counted one beat per cycle, but synthesized
+       completions leave at the requester side's rate, and not at all while
+       that side is in L1 or has no credits, so no bound can be proved.
+     - Proof cannot pass
+     - The drain is stated in two parts. Local containment of the failed
+       side is bounded in its own cycles. Delivery of owed completions is
+       bounded in the requester side's cycles that have ready, credits and
+       L0.
+     - Formal proof of both bounds under stated fairness assumptions (make
+       formal), and a top-level link-down test measuring both (make
+       test-top)
+   * - R-1
+     - A read is outstanding when its requester's side goes down or is
+       reset. Its completion comes late, after the tag was freed and the
+       requester restarted, and is delivered to a requester that never
+       issued it.
+     - Data corruption
+     - When the requester's side goes down or is reset, every read of that
+       side becomes orphaned. Its completions are discarded however late
+       they come, and the tag is freed or quarantined as after a timeout.
+     - Completion-path test of completions arriving before, during and long
+       after the requester side's link-down and reset (make test-npt), and
+       the top-level link-down and reset tests (make test-top)
+   * - R-2
+     - Side A is reset while posted writes from B are in the crossing. The
+       published and released counts, cleared by the reset, could reach the
+       other half before its reset request, so B's half sees stale space or
+       A's half sees an old count and sends an old posted write again.
+     - Data corruption
+     - The crossing counts are frozen at the reset, and cleared only after
+       the other half acknowledges that it has stopped, so a count never
+       arrives ahead of the reset request.
+     - Two-clock formal proof of the crossing that no TLP is lost or
+       duplicated, with resets (make formal), and the top-level reset test
+       checking that no write arrives twice (make test-top)
+   * - R-3
+     - Hosts on both sides read the other side's scratchpads at once. Each
+       register file waits to send its answer through a completion queue
+       that is full of answers waiting behind the other side's reads, and
+       the bridge deadlocks.
+     - Hang
+     - An internal read is selected only after it has reserved a response
+       slot in the register file of the side it reads.
+     - Top-level test of back-to-back peer register reads from both sides
+       at once with the completion queues full (make test-top, register
+       test)
+   * - R-4
+     - A link-down flush frees every outstanding tag at once. A tag whose
+       UR completion is still owed returns to the free list, is reissued,
+       and its owed completion is lost or goes out with the new read's
+       state.
+     - Data corruption
+     - An owed tag stays out of the free list until its synthesized
+       completion has entered the completion queue, and is then quarantined
+       as after a timeout.
+     - Formal proof that every tag is freed exactly once (make formal), and
+       a completion-path test of a flush with every tag owed and the
+       completion queue full (make test-npt)
+   * - R-5
+     - A read or a completion waits at the shared transmit port for its own
+       channel's ready or credits, and every posted write behind it waits
+       too, which breaks the rule that posted writes are never blocked.
+     - Hang
+     - The queues feed the transmit unit as separate posted, non-posted and
+       completion streams. A TLP is presented only on a channel whose ready
+       is high, and a first beat not yet taken may be withdrawn.
+     - Top-level test with the non-posted and completion readies or credits
+       held low while posted writes flow, and the transmit checker's
+       assertions (make test-top)
+   * - R-6
+     - Software clears bus master enable on one side while writes toward it
+       are queued, and the bridge still sends them upstream, which that
+       function is no longer allowed to do.
+     - Protocol violation
+     - Forwarded posted writes toward a side whose bus master enable is clear
+       are dropped and counted at egress, and reads toward it get UR.
+       Internal operations and completions continue.
+     - Top-level test clearing bus master enable under traffic in each
+       direction (make test-top)

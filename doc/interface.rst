@@ -1,0 +1,1280 @@
+=========================
+Bernina-NTB interface
+=========================
+
+Bernina-NTB is a non-transparent bridge between two PCIe Gen4 x8 endpoint
+controllers, called side A and side B. It connects to each controller at the
+transaction layer and runs on that controller's user clock (about 450 MHz).
+The two clocks are asynchronous. Each side has its own ports, its own BAR0
+register block and its own reset, and every rule in this document applies to
+both sides alike.
+
+In the text, *x* is one side and *y* the other. A TLP that enters at x and
+leaves at y travels in direction xy. The reads that x's hosts issue through
+the bridge are sent on y's link and are tracked in y's clock domain.
+
+Each side's controller exposes three BARs of the bridge function:
+
+* BAR0 (8 KB) holds the registers of that side and a peer region through
+  which the host reaches the other side's registers.
+* BAR2 is the direct window. It forwards to one translation base.
+* BAR4 is the segmented window. It is split into NUM_SEGS equal segments,
+  each with its own translation base.
+
+Requests through BAR2 and BAR4 are translated and forwarded to the other
+link. Completions for forwarded reads are returned to the original
+requester with its requester ID and tag restored.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Parameters
+==========
+
+All parameters are set on ``bn_top``. The sizes in the last table are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 20 50
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - DATA_W
+     - 512
+     - 128, 256, 512
+     - Data bus width in bits
+   * - NUM_TAGS
+     - 64
+     - 8 to 128
+     - Outstanding forwarded reads per direction
+   * - NUM_SEGS
+     - 32
+     - 4 to 64, power of two
+     - BAR4 segments per side
+   * - NUM_RIDS
+     - 32
+     - 8 to 64
+     - Requester-ID table entries per side
+   * - CBUF_BYTES
+     - 32768
+     - power of two, at least 8192
+     - Completion buffer per direction, in 64-byte lines
+   * - P_HDR_DEPTH
+     - 8
+     - at least 4
+     - Posted header slots per direction
+   * - P_DATA_BEATS
+     - 4096 / DATA_W + 8
+     - at least 8 x MPS / DATA_W + 8
+     - Posted data beats per direction (16 at 512 bits)
+   * - NP_DEPTH
+     - 8
+     - at least 8
+     - Non-posted header slots per direction
+   * - CPL_HDR_DEPTH
+     - 8
+     - at least 6
+     - Completion header slots per direction
+   * - CPL_DATA_BEATS
+     - 4096 / DATA_W + 8
+     - at least 12 at 512 bits
+     - Completion data beats per direction
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Fixed size
+     - Value
+     - Note
+   * - Largest payload carried
+     - 512 bytes
+     - Write and completion payloads
+   * - Largest read
+     - 4096 bytes
+     - Limited by the egress side's max read request size
+   * - Doorbells, scratchpads, message registers
+     - 32, 8, 4
+     - Per side, inbound to their owner
+   * - Error report queue
+     - 4 entries
+     - Per side
+   * - Generated-completion slots
+     - 4
+     - Per side, for UR completions and local register reads
+   * - Peer read response slots
+     - 2
+     - Per side, for reads of this side's registers by the other side
+
+Ports
+=====
+
+Ports are flat. Every port of side x is prefixed ``x_`` (``a_`` or ``b_``),
+and every port except ``x_rst_n`` is synchronous to ``x_clk``. DW_CNT_W is
+``$clog2(DATA_W/32 + 1)``, which is 5 at the default width.
+
+Clock and reset
+---------------
+
+================ ===== ===== ====================================================
+Port             Dir   Width Meaning
+================ ===== ===== ====================================================
+x_clk            in    1     User clock of controller x
+x_rst_n          in    1     Reset of side x, active low, asynchronous assertion
+================ ===== ===== ====================================================
+
+Receive stream (controller to bridge)
+-------------------------------------
+
+================ ===== ========= =================================================
+Port             Dir   Width     Meaning
+================ ===== ========= =================================================
+x_rx_hdr         in    128       TLP header, valid with the first beat
+x_rx_data        in    DATA_W    Payload beat
+x_rx_sop         in    1         First beat of a TLP
+x_rx_eop         in    1         Last beat of a TLP
+x_rx_dw_count    in    DW_CNT_W  Valid payload dwords in this beat
+x_rx_bar         in    3         BAR hit, 0 to 5, or 7 for none, with the first
+                                 beat
+x_rx_p_valid     in    1         Posted beat valid
+x_rx_p_ready     out   1         Posted beat ready
+x_rx_np_valid    in    1         Non-posted beat valid
+x_rx_np_ready    out   1         Non-posted beat ready
+x_rx_cpl_valid   in    1         Completion beat valid
+x_rx_cpl_ready   out   1         Completion beat ready
+================ ===== ========= =================================================
+
+Transmit stream (bridge to controller)
+--------------------------------------
+
+================ ===== ========= =================================================
+Port             Dir   Width     Meaning
+================ ===== ========= =================================================
+x_tx_hdr         out   128       TLP header, valid with the first beat
+x_tx_data        out   DATA_W    Payload beat
+x_tx_sop         out   1         First beat of a TLP
+x_tx_eop         out   1         Last beat of a TLP
+x_tx_dw_count    out   DW_CNT_W  Valid payload dwords in this beat
+x_tx_p_valid     out   1         Posted beat valid
+x_tx_p_ready     in    1         Posted beat ready
+x_tx_np_valid    out   1         Non-posted beat valid
+x_tx_np_ready    in    1         Non-posted beat ready
+x_tx_cpl_valid   out   1         Completion beat valid
+x_tx_cpl_ready   in    1         Completion beat ready
+================ ===== ========= =================================================
+
+Transmit credits (controller to bridge)
+---------------------------------------
+
+================== ===== ===== ===============================================
+Port               Dir   Width Meaning
+================== ===== ===== ===============================================
+x_cred_ph_limit    in    8     Posted header credit limit
+x_cred_pd_limit    in    12    Posted data credit limit
+x_cred_nph_limit   in    8     Non-posted header credit limit
+x_cred_npd_limit   in    12    Non-posted data credit limit
+x_cred_cplh_limit  in    8     Completion header credit limit
+x_cred_cpld_limit  in    12    Completion data credit limit
+x_cred_ph_inf      in    1     Posted header credits are infinite
+x_cred_pd_inf      in    1     Posted data credits are infinite
+x_cred_nph_inf     in    1     Non-posted header credits are infinite
+x_cred_npd_inf     in    1     Non-posted data credits are infinite
+x_cred_cplh_inf    in    1     Completion header credits are infinite
+x_cred_cpld_inf    in    1     Completion data credits are infinite
+================== ===== ===== ===============================================
+
+Sideband
+--------
+
+================== ===== ===== ===============================================
+Port               Dir   Width Meaning
+================== ===== ===== ===============================================
+x_link_state       in    2     0 L0, 1 L1, 2 down (3 is not used)
+x_l1_permit        out   1     The bridge allows the link to enter L1
+x_wake             out   1     The bridge has work toward x while x is in L1
+x_msix_valid       out   1     MSI-X vector request
+x_msix_vector      out   11    Vector number, held with valid
+x_msix_ready       in    1     The controller takes the request
+x_err_valid        out   1     Error report
+x_err_type         out   3     Error type (see Error report)
+x_err_hdr          out   128   Header of the TLP concerned
+x_err_ready        in    1     The controller takes the report
+================== ===== ===== ===============================================
+
+Configuration (controller to bridge)
+------------------------------------
+
+These come from the configuration space that controller x owns.
+
+================== ===== ===== ===============================================
+Port               Dir   Width Meaning
+================== ===== ===== ===============================================
+x_func_id          in    16    Bus, device and function number of the bridge
+                               function on link x
+x_bus_master_en    in    1     Bus master enable of that function
+x_max_payload      in    3     Max payload size, PCIe encoding
+x_max_read_req     in    3     Max read request size, PCIe encoding
+x_ro_en            in    1     Relaxed ordering enable
+x_ido_en           in    1     ID-based ordering enable
+x_tag10_en         in    1     10-bit tag requester enable
+================== ===== ===== ===============================================
+
+The size encodings are 0 for 128 bytes up to 5 for 4096 bytes. A max payload
+size above 512 bytes is treated as 512 bytes. The bridge issues tags below
+NUM_TAGS only, so ``x_tag10_en`` does not change its behaviour.
+
+``x_func_id``, ``x_max_payload`` and ``x_max_read_req`` are read by the other
+side's logic through synchronizers, so you must change them only while no
+traffic flows through the bridge. ``x_bus_master_en`` may change at any time.
+
+Bus format
+==========
+
+Header dword *i* is ``hdr[32*i +: 32]``, and the first byte on the wire of
+each dword is in bits 31:24, as in the figures of the PCIe Base
+Specification. A 3DW header leaves ``hdr[127:96]`` zero. TLP prefixes and
+ECRC are never carried.
+
+Payload is packed from byte lane 0 of the first beat, whatever the address.
+Payload dword *j* is ``data[32*(j mod (DATA_W/32)) +: 32]`` of beat
+*j* / (DATA_W/32), with its first byte in bits 7:0. Every beat of a TLP
+except the last is full. A TLP without payload is one beat with sop and eop
+both high and ``dw_count`` 0. A beat carries at most one TLP, so a new TLP
+always starts a new beat.
+
+Handshakes
+==========
+
+Receive port
+------------
+
+A beat transfers when its channel's valid and ready are both high. The
+controller raises at most one valid per cycle. It may withdraw a first beat
+that has not been taken. Once a first beat is taken, the controller keeps the
+TLP on that channel until its last beat is taken, and no other channel's
+valid rises in between. Valid may be low between beats.
+
+The bridge decides admission at the first beat and reserves room for the
+whole TLP. A channel's ready depends only on registers, never on any valid,
+and never on another channel's queues (the table-write hold below is the one
+exception). Once the first beat of a TLP is taken, the bridge keeps that
+channel's ready high until the last beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Channel
+     - Ready is high when
+   * - P
+     - The posted queue toward the other side has a free header slot and room
+       for the largest write that the other side's max payload size allows
+   * - NP
+     - The non-posted queue toward the other side has a free slot and this
+       side has a free generated-completion slot
+   * - Cpl
+     - The completion buffer of this side's link can take a beat
+
+Every ready is low while its side is in reset. A TLP taken at cycle *t* is
+accounted for in the readies of cycle *t* + 1.
+
+Table-write hold
+----------------
+
+A local BAR0 write that the bridge performs, to CTRL (0x008), to 0x010 to
+0x01F (BAR2 translation, limit and BAR sizes) or to 0x400 to 0x7FF (segment
+and requester-ID tables), holds all three receive readies low from the cycle
+after its beat is taken until the write has taken effect. The hold lasts at
+most 16 cycles. Every TLP taken after the write therefore sees the new value,
+and every TLP taken before it sees the old one. Other register writes do not
+hold the port.
+
+Transmit port
+-------------
+
+The bridge raises at most one valid per cycle. It raises a valid for a first
+beat only on a channel whose ready is high in that cycle or was high in the
+cycle before, only while ``x_link_state`` is L0, and only when the transmit
+credits for the whole TLP are available. It may withdraw a first beat that has
+not been taken (valid falls, and another channel's TLP may be presented
+instead). Every other beat, once presented, stays on the bus unchanged until
+it is taken. Once a first beat is taken, no other channel's valid rises until
+the last beat of that TLP is taken. Valid may be low between beats.
+
+A TLP whose first beat was taken is finished in L0 and in L1. When
+``x_link_state`` becomes down, the bridge drops the TLP it is presenting at
+once, even between beats, and the controller must discard a partial TLP.
+
+The three channels are independent streams inside the bridge. A posted TLP is
+never kept off the port by a non-posted request or a completion that is
+waiting for its own ready or credits. Among the channels that have a TLP
+ready to start, the bridge chooses round robin at TLP boundaries. Completions
+that the bridge generates itself leave on the Cpl channel.
+
+Transmit credits
+----------------
+
+The limits follow the PCIe flow-control counters. The bridge keeps one
+consumed counter per credit type, 8 bits for headers and 12 bits for data.
+The counters are cleared by reset and held at zero while ``x_link_state`` is
+down. A TLP that needs *n* credits of a type may start when::
+
+   (limit - (consumed + n)) mod 2^W < 2^(W-1)
+
+where W is the counter width, or when that type's infinite flag is set. A TLP
+with payload needs one header credit and ceil(payload bytes / 16) data
+credits of its class. A memory read needs one non-posted header credit and no
+data credit. Credits are consumed in the cycle the first beat is taken.
+Operations between the two register files use no link credits.
+
+Link state, L1 permit and wake
+------------------------------
+
+``x_l1_permit`` and ``x_wake`` are levels. The rules that drive them are in
+Power management. The controller should enter L1 only while ``x_l1_permit``
+is high. The permit may fall during the controller's L1 entry handshake, and
+the bridge then raises ``x_wake`` once the link reports L1.
+
+MSI-X requests
+--------------
+
+``x_msix_valid`` is held high with ``x_msix_vector`` stable until the cycle
+``x_msix_ready`` is high, which takes the request. The controller sends the
+MSI-X message for the vector from its own MSI-X table.
+
+Error report
+------------
+
+``x_err_valid`` is held high with ``x_err_type`` and ``x_err_hdr`` stable
+until the cycle ``x_err_ready`` is high. Reports come from a queue of four
+entries. An event that finds the queue full is not reported, and it sets
+ERR_STATUS.OVERFLOW. Every event is counted whether or not it is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 47 25
+
+   * - Type
+     - Name
+     - Raised by, on the side named
+     - Counter
+   * - 0
+     - ERR_UR
+     - An unsupported request received at this side
+     - CNT_UR
+   * - 1
+     - ERR_MALFORMED
+     - A malformed TLP received at this side
+     - CNT_MALFORMED
+   * - 2
+     - ERR_POISONED
+     - A poisoned write received at this side
+     - CNT_POISONED
+   * - 3
+     - ERR_UNEXP_CPL
+     - A completion received at this side that matches no tag or does not
+       fit it
+     - CNT_UNEXP_CPL
+   * - 4
+     - ERR_CPL_TIMEOUT
+     - A read issued on this side's link that timed out
+     - CNT_TIMEOUT
+   * - 5
+     - ERR_PEER_DROP
+     - A posted request received at this side and dropped because the other
+       side is unavailable
+     - CNT_PEER_DROP
+
+``x_err_hdr`` is the header as received at the receive port. For a timeout it
+is the Completer Abort completion that the bridge synthesized, with the
+requester ID and tag as issued on the link (the issuing side's function ID
+and the bridge tag). Posted TLPs dropped at egress are counted in
+CNT_PEER_DROP of the egress side and are not reported, because their header
+is no longer held there.
+
+Requirements on the controller
+------------------------------
+
+The bridge relies on the following behaviour of each controller. The
+controller model in the testbench provides all of it.
+
+* It orders an MSI-X message after every TLP already taken on its transmit
+  posted channel, so a doorbell interrupt never overtakes the writes before
+  it.
+* It never presents a TLP with a payload over 512 bytes.
+* Both controllers are configured with the same max payload size, because the
+  bridge never splits a TLP.
+* Its transmit readies do not depend on the bridge's valids.
+* Its credit limits follow the PCIe rules, and it keeps ``x_clk`` running
+  while the link is down unless it also holds ``x_rst_n`` low.
+* It discards a partial TLP on its transmit port when the link goes down.
+
+TLP handling
+============
+
+The bridge supports memory reads and writes (MRd, MWr, 3DW or 4DW) and
+completions (Cpl, CplD). The P channel carries writes and messages, the NP
+channel carries reads, IO, configuration, atomic and locked requests, and
+the Cpl channel carries completions. A zero-length read (Length 1, First BE
+0) is forwarded as a normal read and can be used as a flush.
+
+Classification
+--------------
+
+Every TLP taken at the receive port is checked in the order of this table,
+and the first matching row decides. Completions that pass row 1 go to the
+completion path (see Non-posted path). The error is raised on the side that
+received the TLP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 43 17 18 17
+
+   * - Order
+     - Condition
+     - Posted request
+     - Non-posted request
+     - Error
+   * - 1
+     - Malformed: a TLP prefix, a type not allowed on its channel (on the
+       Cpl channel only Cpl and CplD are allowed), payload dwords received
+       different from Length, a request crossing a 4 KB boundary, a 1-DW
+       request with a nonzero Last BE, or a multi-DW request with a zero
+       First or Last BE
+     - Dropped
+     - Dropped, no completion
+     - ERR_MALFORMED (also for a completion)
+   * - 2
+     - Unsupported: IO, configuration, atomic, locked, message or any other
+       type, BAR hit other than 0, 2 and 4, window disabled (CTRL.BAR2_EN,
+       CTRL.BAR4_EN or segment enable clear), last byte past the window end,
+       CTRL.FWD_EN clear for BAR2 or BAR4, requester-ID miss with
+       CTRL.RID_CHECK_EN set for BAR2 or BAR4, a write longer than the other
+       side's max payload size, a read longer than the other side's max read
+       request size, a BAR0 access that is not one dword, or two dwords
+       8-byte aligned
+     - Dropped
+     - UR completion
+     - ERR_UR
+   * - 3
+     - Peer unavailable, for a BAR2 or BAR4 request or a BAR0 access at
+       offset 0x1000 or above: the other side's link is down, its logic is
+       in reset, or the crossing toward it is held after a reset. For a
+       BAR2 or BAR4 read also: the tags of the other side's link are in
+       their post-reset quarantine
+     - Dropped
+     - UR completion
+     - ERR_PEER_DROP (posted), ERR_UR (non-posted)
+   * - 4
+     - Poisoned (EP set) write to BAR2 or BAR4
+     - Forwarded with EP set, or dropped when CTRL.POISON_DROP is set
+     - Not applicable
+     - ERR_POISONED
+   * - 4
+     - Poisoned write to BAR0, either region
+     - Dropped
+     - Not applicable
+     - ERR_POISONED
+   * - 5
+     - BAR2 or BAR4
+     - Forwarded
+     - Forwarded
+     - None
+   * - 5
+     - BAR0 offset below 0x1000
+     - Local register write
+     - Local register read
+     - None
+   * - 5
+     - BAR0 offset 0x1000 or above
+     - Internal write to the other side's registers
+     - Internal read of the other side's registers
+     - None
+
+EP on a read is ignored. A poisoned completion is forwarded with EP set and
+raises no error. A UR completion is sent on this side's transmit port from a
+generated-completion slot reserved at admission.
+
+Window arithmetic
+-----------------
+
+Every BAR is a naturally aligned power of two. The request's span is Length
+x 4 bytes from its dword-aligned address. Byte enables do not enter the
+window check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Window
+     - Offset and end check
+     - Translated address
+   * - BAR0
+     - offset = address mod 8192
+     - Not translated
+   * - BAR2
+     - offset = address mod 2^BAR_SIZE.BAR2_LOG2. Past the end when
+       offset + span > BAR2_LIMIT
+     - BAR2_XLAT + offset
+   * - BAR4
+     - offset = address mod 2^BAR_SIZE.BAR4_LOG2, segment size S =
+       2^(BAR4_LOG2 - log2(NUM_SEGS)), segment = offset / S. Past the end
+       when (offset mod S) + span > S
+     - SEG_BASE[segment] + (offset mod S)
+
+Software must keep S at 4 KB or more, so BAR4_LOG2 must be at least 12 +
+log2(NUM_SEGS), and BAR2_LOG2 at least 12. Other values are not supported.
+Because a segment is a multiple of 4 KB, a BAR4 request can run past its
+segment only by crossing 4 KB, which is malformed first. BAR2 requests run
+past the window when they reach BAR2_LIMIT, and the reset value of 0 makes
+every BAR2 request unsupported.
+
+Translation bases are 4 KB aligned, so address bits 11:0, byte enables and
+payload lane positions never change. When the translated address is at or
+above 4 GB the forwarded header is 4DW, and below 4 GB it is 3DW, whatever
+the format received. The processing hint bits move with the address.
+
+Requester-ID table
+------------------
+
+The table has NUM_RIDS entries of {valid, requester ID}. All entries are
+compared at once, and when several valid entries match, the lowest index is
+used. The hit index is used for the requester check (row 2) and for
+ID-based ordering.
+
+Header rewrite at egress
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - TLP
+     - Fields changed on the way out of side y
+   * - Forwarded request
+     - Address translated and format set as above. Requester ID set to
+       ``y_func_id``. For a read, Tag set to the bridge tag (bits 9:8 zero).
+       RO cleared if ``y_ro_en`` is clear, IDO cleared if ``y_ido_en`` is
+       clear. EP set for a poisoned write
+   * - Forwarded completion
+     - Completer ID set to ``y_func_id``. Requester ID and Tag restored to
+       the original request's
+   * - Other fields
+     - Passed unchanged (Length, byte enables, TC, TD, NS, AT, status, Byte
+       Count, Lower Address)
+
+Completions made by the bridge
+------------------------------
+
+Every completion the bridge makes copies TC and the RO, NS and IDO attributes
+of its request, and carries the completer ID of the side it leaves from.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 16 22 28
+
+   * - Cause
+     - Type
+     - Status
+     - Byte Count
+     - Lower Address
+   * - Unsupported request at ingress (rows 2 and 3)
+     - Cpl
+     - UR
+     - From Length and byte enables (1 for a zero-length read)
+     - Request address bits 6:0 (bits 1:0 zero) for a memory read, 0 for
+       other requests
+   * - Local or peer register read
+     - CplD, 1 or 2 DW
+     - SC
+     - From Length and byte enables
+     - Address of the first enabled byte
+   * - Read refused at egress or lost to a link-down flush
+     - Cpl
+     - UR
+     - Bytes still expected
+     - Address of the first byte still expected, bits 6:0
+   * - Read timed out
+     - Cpl
+     - CA
+     - Bytes still expected
+     - Address of the first byte still expected, bits 6:0
+
+The byte count from Length and byte enables is the number of bytes from the
+first enabled byte of the first dword to the last enabled byte of the last
+dword, as the PCIe Base Specification defines it for a read completion.
+
+Registers
+=========
+
+Each side's BAR0 is 8 KB. Offsets below 0x1000 are that side's own registers,
+served in its own clock. Offsets from 0x1000 are the peer region, whose
+accesses travel as internal operations to the other side's register file.
+
+Accesses are one dword, or two dwords 8-byte aligned. A write updates only
+the bytes whose byte enable is set. A two-dword access acts as two accesses
+in address order. Unmapped offsets, including table entries at or above
+NUM_SEGS or NUM_RIDS and unmapped offsets of the peer region, read 0 and
+ignore writes. Reserved bits read 0 and ignore writes. Reads have no side
+effects. Local accesses take effect in the order they are taken at the
+receive port, so a read taken after a write returns the written value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only
+   * - RW
+     - Read and write
+   * - RW1C
+     - Read. Writing 1 clears the bit
+   * - W1S, W1C
+     - Writing 1 sets or clears the bit in DB_MASK. Reads return DB_MASK
+   * - WC
+     - Read. A write with any byte enabled clears the whole register
+   * - WO
+     - Write only. Reads return 0
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 12 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x424E0100
+     - Block ID and version
+   * - 0x004
+     - CAP
+     - RO
+     - see fields
+     - Sizes of this build
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x00000010
+     - Forwarding controls
+   * - 0x00C
+     - STATUS
+     - RO
+     - see fields
+     - Link status
+   * - 0x010
+     - BAR2_XLAT_LO
+     - RW
+     - 0
+     - [31:12] BAR2 translation base bits 31:12, [11:0] read 0
+   * - 0x014
+     - BAR2_XLAT_HI
+     - RW
+     - 0
+     - BAR2 translation base bits 63:32
+   * - 0x018
+     - BAR2_LIMIT
+     - RW
+     - 0
+     - BAR2 window length in bytes
+   * - 0x01C
+     - BAR_SIZE
+     - RW
+     - 0x00001414
+     - BAR sizes
+   * - 0x020
+     - CPL_TIMEOUT
+     - RW
+     - 0x00089544
+     - [23:0] clock cycles per completion age tick
+   * - 0x024
+     - L1_HYST
+     - RW
+     - 0x00000020
+     - [7:0] idle cycles before L1 permit
+   * - 0x028
+     - COALESCE
+     - RW
+     - 0
+     - [15:0] MSI-X hold-off cycles
+   * - 0x02C
+     - ERR_STATUS
+     - RW1C
+     - 0
+     - [0] OVERFLOW, an error event found the report queue full
+   * - 0x040
+     - CNT_UR
+     - WC
+     - 0
+     - ERR_UR events
+   * - 0x044
+     - CNT_MALFORMED
+     - WC
+     - 0
+     - ERR_MALFORMED events
+   * - 0x048
+     - CNT_POISONED
+     - WC
+     - 0
+     - ERR_POISONED events
+   * - 0x04C
+     - CNT_PEER_DROP
+     - WC
+     - 0
+     - ERR_PEER_DROP events plus posted TLPs dropped at this side's egress
+   * - 0x050
+     - CNT_UNEXP_CPL
+     - WC
+     - 0
+     - ERR_UNEXP_CPL events
+   * - 0x054
+     - CNT_TIMEOUT
+     - WC
+     - 0
+     - ERR_CPL_TIMEOUT events
+   * - 0x080
+     - DB_STATUS
+     - RW1C
+     - 0
+     - Inbound doorbells, set by the other side
+   * - 0x084
+     - DB_MASK
+     - RW
+     - 0
+     - Doorbell masks, 1 is masked
+   * - 0x088
+     - DB_MASK_SET
+     - W1S
+     - 0
+     - Sets DB_MASK bits
+   * - 0x08C
+     - DB_MASK_CLR
+     - W1C
+     - 0
+     - Clears DB_MASK bits
+   * - 0x090
+     - MSG_STATUS
+     - RW1C
+     - 0
+     - [3:0] inbound message *i* full
+   * - 0x100 + 4i
+     - VEC_MAP[i]
+     - RW
+     - i
+     - [10:0] MSI-X vector of doorbell *i*, *i* < 32
+   * - 0x200 + 4i
+     - SPAD[i]
+     - RW
+     - 0
+     - Scratchpad *i*, *i* < 8
+   * - 0x240 + 4i
+     - MSG_IN[i]
+     - RO
+     - 0
+     - Inbound message *i*, *i* < 4
+   * - 0x400 + 8s
+     - SEG_LO[s]
+     - RW
+     - 0
+     - [31:12] segment base bits 31:12, [0] EN, *s* < NUM_SEGS
+   * - 0x404 + 8s
+     - SEG_HI[s]
+     - RW
+     - 0
+     - Segment base bits 63:32
+   * - 0x600 + 4r
+     - RID[r]
+     - RW
+     - 0
+     - [31] VALID, [15:0] requester ID, *r* < NUM_RIDS
+   * - 0x1000
+     - PEER_DB_SET
+     - WO
+     -
+     - Sets the other side's DB_STATUS bits written as 1
+   * - 0x1200 + 4i
+     - PEER_SPAD[i]
+     - RW
+     -
+     - The other side's SPAD[i]
+   * - 0x1240 + 4i
+     - PEER_MSG[i]
+     - WO
+     -
+     - Writes the other side's MSG_IN[i] and sets its MSG_STATUS bit *i*
+
+All counters saturate at 0xFFFFFFFF. A counter counts every event of its
+cycle, so two events in one cycle add two.
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 20 52
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - CAP
+     - 7:0
+     - NUM_SEGS
+     - BAR4 segments
+   * - CAP
+     - 15:8
+     - NUM_RIDS
+     - Requester-ID table entries
+   * - CAP
+     - 23:16
+     - MAX_TAG
+     - NUM_TAGS - 1 (0x003F2020 at the defaults)
+   * - CTRL
+     - 0
+     - FWD_EN
+     - Forward BAR2 and BAR4 requests
+   * - CTRL
+     - 1
+     - BAR2_EN
+     - BAR2 window enabled
+   * - CTRL
+     - 2
+     - BAR4_EN
+     - BAR4 window enabled
+   * - CTRL
+     - 3
+     - POISON_DROP
+     - Drop poisoned writes instead of forwarding them
+   * - CTRL
+     - 4
+     - RID_CHECK_EN
+     - Requests whose requester ID misses the table are unsupported
+   * - STATUS
+     - 1:0
+     - LINK
+     - This side's ``x_link_state``
+   * - STATUS
+     - 2
+     - PEER_DOWN
+     - The other side's link is down or its logic is in reset (1 after reset
+       until the other side's state arrives)
+   * - BAR_SIZE
+     - 5:0
+     - BAR2_LOG2
+     - log2 of the BAR2 size in bytes, 20 (1 MB) at reset
+   * - BAR_SIZE
+     - 13:8
+     - BAR4_LOG2
+     - log2 of the BAR4 size in bytes, 20 (1 MB) at reset
+   * - SEG_LO
+     - 0
+     - EN
+     - Segment enabled
+   * - SEG_LO
+     - 31:12
+     - BASE_LO
+     - Segment base bits 31:12
+   * - RID
+     - 15:0
+     - ID
+     - Requester ID
+   * - RID
+     - 31
+     - VALID
+     - Entry valid
+
+The reset value of CPL_TIMEOUT (562,500 cycles per tick) gives a completion
+timeout of 10 ms at 450 MHz. A CPL_TIMEOUT of 0 is not supported.
+
+Peer operations
+===============
+
+A write to the peer region rings a doorbell, writes a scratchpad or sends a
+message. It travels as an internal posted operation through the posted queue
+toward the other side, in stream order with forwarded writes, and at y's
+egress it is handed to y's register file instead of the link. An internal
+operation uses no link credits and is delivered in any link state of y. A
+doorbell therefore takes effect, and its MSI-X request is made, only after
+every write that x sent before it has been taken by y's controller. The
+controller then orders the MSI-X message behind those writes.
+
+A read of PEER_SPAD travels as an internal non-posted operation. Y's register
+file answers with a completion that returns through the completion queue
+toward x, and x's transmit port sends it with the original requester ID and
+tag. An internal read is selected only when y has a free peer read response
+slot, so reads between the two hosts in both directions at once never
+deadlock. Reads of WO peer registers return 0.
+
+Doorbells
+---------
+
+DB_STATUS bit *i* is set by a PEER_DB_SET write from the other side with bit
+*i* set, and cleared by a local write of 1. A doorbell event for bit *i* is
+raised by every peer write that sets it while DB_MASK bit *i* is clear, and
+by a DB_MASK write that clears bit *i* while DB_STATUS bit *i* is set. Each
+event requests vector VEC_MAP[i].
+
+Scratchpads and messages
+------------------------
+
+SPAD[i] can be written by its owner and by the other side through
+PEER_SPAD[i]. A PEER_MSG[i] write stores the data in MSG_IN[i], sets
+MSG_STATUS bit *i* and raises a message event, even when the bit is already
+set (the older message is overwritten). Software clears MSG_STATUS bit *i*
+when it has read the message.
+
+MSI-X vectors and coalescing
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Source
+     - Vector
+     - Event
+   * - Doorbell *i*
+     - VEC_MAP[i]
+     - As above
+   * - Message
+     - 32
+     - A PEER_MSG write arrived
+   * - Link
+     - 33
+     - STATUS.PEER_DOWN changed
+   * - Error
+     - 34
+     - Any error event of this side, reported or not (posted TLPs dropped at
+       egress raise none)
+
+Each of the 35 sources has a pending bit. An event sets it, and pending
+sources yield requests on ``x_msix_valid`` one at a time. When several
+sources are pending, the order of their requests is free. Coalescing works
+per vector. When a request is taken, every pending source mapped to that
+vector is cleared by it, and every source mapped to that vector makes no new
+request for COALESCE cycles. Events in that time merge into one request made
+when the hold-off ends. With COALESCE at 0 there is no hold-off. A doorbell
+source that is pending when its DB_MASK bit is set makes no request until the
+bit is cleared.
+
+Ordering
+========
+
+The bridge keeps the PCIe ordering rules for each direction at one point, the
+egress selection toward the transmit port. "Earlier" below means taken
+earlier at x's receive port. A posted TLP counts as sent when its last beat
+is taken by y's controller, handed to y's register file, or dropped at y's
+egress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - TLP
+     - Rule
+   * - Posted
+     - Strictly first in, first out, forwarded and internal alike. RO does not
+       let a write pass another. A posted TLP never waits for a non-posted
+       request or a completion, at admission, in the queues or at the
+       transmit port
+   * - Non-posted
+     - Leave in arrival order. A request is put on its stream only after every
+       earlier posted TLP has been sent. With IDO set it waits only for the
+       earlier posted TLPs of the same requester ID
+   * - Completion
+     - Leave in the order they enter the completion queue. A completion waits
+       for every earlier posted TLP. With RO set it waits for none, and with
+       IDO set only for the earlier posted TLPs whose requester ID is its
+       completer ID
+   * - Posted and completion
+     - Always may pass non-posted requests
+
+Each non-posted and completion entry takes a snapshot of the posted sequence
+number when it is written, and carries a cleared flag. The flag is set on
+arrival if every posted TLP up to the snapshot has been sent, and otherwise
+by a compare against each departing posted TLP. Selection tests only the
+flag, so an entry that waits without bound for a tag, buffer space or
+credits never compares a sequence number that has wrapped.
+
+The posted TLPs of one requester ID are found through the requester-ID table.
+Every requester ID that misses the table shares one more entry, so an IDO
+request or completion that misses waits for every earlier posted TLP from a
+missing requester. Any write to the requester-ID table sets every entry, and
+the shared entry, to the last posted TLP taken before it, so an IDO request
+or completion after the write waits for every posted TLP before the write.
+Attributes are used as received, before the egress rewrite.
+
+Whether a completion waits for a posted TLP that arrived at x's receive port
+after the completion itself is free, because the order is fixed only when
+the completion enters the completion queue. Completions of one request stay
+in order. The order between completions for reads on the link and completions
+for peer register reads, which enter the same queue from two producers, is
+free.
+
+Non-posted path
+===============
+
+Tags and buffer reservation
+---------------------------
+
+A forwarded read from x is issued on y's link with a bridge tag. Each
+direction has NUM_TAGS tags in a first in, first out free list. When the
+quarantine that follows reset ends, the list holds tags 0 to NUM_TAGS - 1 in
+ascending order. A freed tag joins the tail, after its quarantine if it has
+one, so a tag returns to use as late as possible.
+
+A read is selected only when it gets a tag and buffer space for the worst
+case of being split at every 64-byte boundary, that is one line per 64-byte
+aligned block that its dword span touches. The buffer holds CBUF_BYTES / 64
+lines. Each completion is stored from the start of a new line. The lines
+reserved for a tag but never written return when the tag is freed, and
+stored lines return as they drain toward x. The free lines, the reserved
+lines not yet written and the stored lines always add up to the buffer size.
+
+Completions
+-----------
+
+The expected byte count is computed when the read is issued, from its Length
+and byte enables (1 for a zero-length read). A completion on y's Cpl channel
+is matched by its tag alone. A completion fits its tag when the tag is in
+use and not quarantined and the tag still has reserved room for the
+completion's header and for its payload lines. A successful completion must
+also carry data, and the bytes it carries must not exceed the bytes still
+expected. A successful completion carries min(Byte Count, Length x 4 - Lower Address
+bits 1:0) bytes, which are taken off the bytes expected.
+
+A tag is freed exactly once, by the first of:
+
+* a completion that brings the bytes expected to zero
+* a completion with any status other than successful (it is forwarded)
+* a timeout
+* a link-down flush
+
+A completion that does not fit is dropped whole without changing the tag and
+raises ERR_UNEXP_CPL at y.
+
+Completion timeout and quarantine
+---------------------------------
+
+Every tag has an age counter, and all counters advance together on a tick
+every CPL_TIMEOUT cycles of y's clock. A tag times out when its age reaches 8
+ticks, so between 7 and 8 tick intervals after issue. The bridge then
+synthesizes a Completer Abort completion toward x and raises ERR_CPL_TIMEOUT
+at y. A timed-out tag stays quarantined for 8 more ticks before it returns
+to the free list, so a late completion from a slow completer meets a
+quarantined tag and is dropped as unexpected.
+
+After a reset of y, every tag of direction xy starts quarantined for 8 ticks
+at the reset value of CPL_TIMEOUT. During that time forwarded reads from x
+toward y are answered with UR at x's ingress (Classification, row 3).
+
+Synthesized completions toward the requester leave one per cycle. For one
+tag, a synthesized completion leaves after every stored completion of that
+tag. Between tags the order is free.
+
+Orphaned reads
+--------------
+
+When x's link goes down or x's logic is reset, every tag in use in direction
+xy becomes orphaned. Its completions, received or synthesized, are
+discarded however late they come, and the tag is freed by the completion that
+ends it, or is quarantined as after a timeout if none does. Non-posted
+requests from x still queued toward y are discarded without a completion.
+Discarded completions of orphaned tags raise no error, but the timeout of an
+orphaned tag raises ERR_CPL_TIMEOUT at y as usual.
+
+Power management
+================
+
+Each side's wide datapath is clock gated in two groups, ingress and egress.
+A group's enable is high while any producer feeding it requests it or any of
+its stages holds a valid item, and falls in the cycle after the last request
+clears. Control logic, queue counters, registers, tag tables and credit
+counters stay on the free-running clock. The enables are
+``u_pm_a.ing_en``, ``u_pm_a.egr_en``, ``u_pm_b.ing_en`` and
+``u_pm_b.egr_en`` inside ``bn_top``, for measurement.
+
+Side x is busy while any of the following holds:
+
+* a TLP or internal operation is queued or in flight toward x
+* a completion is stored or owed for a read of x's hosts
+* a generated completion or an MSI-X request of x is pending
+* a read that the bridge issued on x's link is outstanding
+* a read of x's hosts is outstanding on y's link
+
+``x_l1_permit`` is high when the link is L0 or L1, x is not busy, x is not in
+link-down containment, and x has been idle for L1_HYST cycles. Any busy
+condition or datapath request restarts the idle count and drops the permit.
+Status from y's domain reaches x through synchronizers.
+
+``x_wake`` rises when the link is L1 and x is busy, and stays high until the
+link reports L0. Work that arrives during the controller's L1 entry
+handshake therefore wakes the link once it is in L1. A doorbell toward a
+sleeping side wakes it in the same way. TLPs toward x start only in L0.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Target
+     - Conditions
+   * - Posted throughput at least 99% of offered
+     - Back-to-back 256-byte writes in both directions at link payload rate
+       (one per 8.1 cycles), over 20,000 cycles, clocks 0.5% apart, with
+       transmit backpressure
+   * - Posted latency at most 24 cycles
+     - From the cycle a write's first beat is taken at x's receive port to the
+       cycle its first beat is taken at y's transmit port, in y's cycles,
+       with y's ready high and credits available
+   * - Read throughput at least 90% of completion payload rate
+     - 512-byte reads, completer latency 1.5 us
+   * - Each enable active in under 15% of cycles
+     - 10% load
+   * - L1 permit within 64 cycles
+     - After the last TLP taken at an idle side's transmit port, L1_HYST at
+       its reset value
+
+Link-down containment
+=====================
+
+When ``x_link_state`` becomes down, side x enters containment, which ends
+when the link returns to L0. Containment has two parts with separate bounds.
+
+Local containment is bounded in x's cycles, independently of side y. Every
+posted TLP and completion queued toward x is discarded (posted ones are
+counted in x's CNT_PEER_DROP), every read queued toward x is refused, and
+every tag outstanding on x's link is marked as owed a UR completion in one
+cycle. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
+reads down.
+
+Delivery sends the owed completions toward y. They are the completions
+stored before the link went down, the UR completions of the flushed tags and
+those of the refused reads. An owed tag stays out of the free list until its
+synthesized completion has entered the completion queue toward y, and is then
+quarantined as after a timeout. Delivery ends within CBUF_BYTES / 64 +
+NUM_TAGS + NP_DEPTH + 32 cycles of ``y_clk`` in which y's link is L0, y's Cpl
+ready is high, the completion at the head has its credits, and no other
+transmit stream holds y's port.
+
+While x is down, y treats x as unavailable (Classification, row 3), and
+internal operations already queued toward x are still delivered to x's
+register file. The other side's STATUS.PEER_DOWN is set and raises the link
+event.
+
+If y's bus master enable is clear, forwarded writes toward y are dropped at
+y's egress and counted in y's CNT_PEER_DROP, and forwarded reads toward y
+are refused with a UR completion. Internal operations and completions toward
+y continue.
+
+Reset of one side
+=================
+
+A reset of side x resets all of x's logic: its registers return to their
+reset values (so forwarding is off), its counters clear, and everything held
+in x's domain is lost. This includes the TLPs inside both crossings, the tags
+of reads issued on x's link and the completions stored for them. While x's
+logic is in reset, none of x's ports accepts or presents a transfer: every
+ready, valid, ``x_l1_permit`` and ``x_wake`` is low. ``x_rst_n`` may assert
+at any time. The internal reset asserts at once and is released on the third
+rising edge of ``x_clk`` after ``x_rst_n`` rises.
+
+Side y treats a reset of x like a link down of x, with these differences:
+
+* The halves of the two crossings that lie in y's domain enter a held reset,
+  and they apply it only at a TLP boundary. Y's transmit port finishes the
+  TLP it has started. The half that receives from y's ingress discards an
+  incomplete TLP and, after release, ignores beats until a start of TLP.
+* While the crossing toward x is held, y's admission reserves nothing in it.
+  Posted requests from y toward x are dropped with ERR_PEER_DROP and
+  non-posted ones get a UR completion. Local BAR0 accesses at y are served
+  normally.
+* Y's requests that were lost inside x's domain (reads queued toward x or
+  outstanding on x's link, completions on their way back, and peer reads
+  of x's registers) get no completion from the bridge. They end at their
+  requester's completion timeout.
+* Reads of x's hosts outstanding on y's link become orphaned (see Orphaned
+  reads).
+
+The held halves leave reset once both halves are out of reset, through a
+handshake between the domains. Until the handshake ends, at most 16 cycles of
+each clock after x's internal reset is released, each side still treats the
+other as unavailable. Local BAR0 accesses at x are served from the first
+cycle its readies are high. If the reset hit with x's link up, reads from y
+toward x's link also get UR until the post-reset quarantine of that
+direction ends.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A window, segment, limit, control or requester-ID table write and
+       traffic that uses it
+     - The table-write hold orders them. TLPs taken before the write use the
+       old value, and TLPs taken after it use the new one
+   * - A requester-ID table rewrite with traffic from the moved requester
+       queued
+     - Every IDO request or completion taken after the write waits for every
+       posted TLP taken before it
+   * - A peer doorbell set and a local write of 1 to the same bit in one
+       cycle
+     - The bit stays set and the event is raised
+   * - A DB_MASK_SET and DB_MASK_CLR bit in one two-dword write
+     - Address order, so the bit ends clear
+   * - A peer scratchpad write and a local write to the same SPAD in one
+       cycle
+     - The peer's write is applied last, so its enabled bytes win
+   * - A peer scratchpad read and a local write to the same SPAD
+     - The order is free. The read returns the old or the new value
+   * - A status bit set (MSG_STATUS, ERR_STATUS) and a write of 1 to it in
+       one cycle
+     - The bit stays set
+   * - A counter event and a write to the counter in one cycle
+     - The counter is cleared and then counts the event, so it reads 1
+   * - Two error events in one cycle
+     - Both are counted. Their order in the report queue is free, and when
+       only one entry is free which one is lost is free
+   * - A completion and a timeout on one tag in one cycle
+     - The completion is taken first. If it ends the tag, no timeout is
+       raised. Otherwise the Completer Abort carries the bytes still
+       expected after it. Because the tick phase is not visible at the ports,
+       a reference model should accept either outcome for a completion within
+       one tick of the timeout, as long as the tag ends exactly once
+   * - A completion and a link-down flush on one tag in one cycle
+     - The completion is taken first, as for a timeout
+   * - Completions for link reads and for peer register reads into one
+       completion queue
+     - The order between the two producers is free. Each keeps its own order
+   * - An MSI-X event during its vector's hold-off, or in the cycle its
+       vector's request is taken
+     - It merges into one request made when the hold-off ends
+   * - An MSI-X event while a request for its vector waits to be taken
+     - It merges into that request
+   * - Several MSI-X sources pending
+     - The order of their requests is free
+   * - A PEER_MSG write to a message that is still full
+     - The message is overwritten and a new event is raised
+   * - Forwarded and internal reads in one direction
+     - They leave in arrival order. An internal read at the head waits for a
+       response slot at the other side
+   * - A reset of x while y's transmit port is in the middle of a TLP from x
+     - The TLP is finished, then the crossing is held
