@@ -1,0 +1,41 @@
+# Elaboration check of bn_top
+
+# Declare the platform cells as black boxes
+# The wrappers instantiate the ICG cell and the fakeram macros by name under SYNTHESIS,
+# so no latch model is read and none has to be waived.
+read_verilog -lib <<EOT
+module ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);
+endmodule
+module fakeram7_256x256 (input clk, input ce_in, input we_in, input [7:0] addr_in,
+                         input [255:0] wd_in, output [255:0] rd_out);
+endmodule
+module fakeram7_64x256 (input clk, input ce_in, input we_in, input [5:0] addr_in,
+                        input [255:0] wd_in, output [255:0] rd_out);
+endmodule
+module fakeram7_256x32 (input clk, input ce_in, input we_in, input [7:0] addr_in,
+                        input [31:0] wd_in, output [31:0] rd_out);
+endmodule
+EOT
+
+# Read the shipped file list
+# Processes are left for proc, so the undriven check below sees only the frontend's own x values.
+read_slang --no-proc -D SYNTHESIS --top bn_top -f rtl/bn_top.f
+
+# Mark the nets left undriven
+# The slang frontend ties an undriven variable to x through a buffer, which check cannot see,
+# so those x values are replaced by anyseq cells before proc adds x values of its own. Other x
+# values, such as an index past the end of an array, are left alone.
+hierarchy -check -top bn_top
+setundef -anyseq t:$buf
+
+# Elaborate
+proc
+flatten
+opt_clean -purge
+stat
+
+# Find latches, loops and multiply driven nets
+check -noinit -nolatches -assert
+
+# Find undriven nets that are used
+select -assert-none t:$anyseq %co w:* %i
