@@ -1,0 +1,116 @@
+// Transmit holding buffer
+
+module bn_tx_hold
+  import bn_pkg::*;
+#(
+    parameter int unsigned DEPTH = 4,
+    parameter int unsigned PAYLOAD_W = 512,
+    parameter int unsigned DW_CNT_W = 5,
+    parameter int unsigned NEED_W = 6
+) (
+    input logic clk,
+    input logic rst,
+    input logic clk_egr,
+
+    // Write side
+    input  logic                 push,
+    input  logic [    HDR_W-1:0] push_hdr,
+    input  logic [PAYLOAD_W-1:0] push_data,
+    input  logic                 push_sop,
+    input  logic                 push_eop,
+    input  logic [ DW_CNT_W-1:0] push_dw_count,
+    input  logic                 push_internal,
+    input  logic [   NEED_W-1:0] push_need,
+    output logic                 full,
+
+    // Head entry
+    input  logic                 pop,
+    output logic                 head_valid,
+    output logic [    HDR_W-1:0] head_hdr,
+    output logic [PAYLOAD_W-1:0] head_data,
+    output logic                 head_sop,
+    output logic                 head_eop,
+    output logic [ DW_CNT_W-1:0] head_dw_count,
+    output logic                 head_internal,
+    output logic [   NEED_W-1:0] head_need,
+
+    // Entry behind the head
+    output logic                 next_valid,
+    output logic [    HDR_W-1:0] next_hdr,
+    output logic [PAYLOAD_W-1:0] next_data,
+    output logic                 next_eop,
+    output logic [ DW_CNT_W-1:0] next_dw_count
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+
+  typedef struct packed {
+    logic sop;
+    logic eop;
+    logic [DW_CNT_W-1:0] dw_count;
+    logic internal;
+    logic [NEED_W-1:0] need;
+  } entry_ctrl_t;
+
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] next_ptr;
+  logic [COUNT_W-1:0] count;
+
+  logic [HDR_W-1:0] hdr_mem[DEPTH];
+  logic [PAYLOAD_W-1:0] data_mem[DEPTH];
+  entry_ctrl_t ctrl_mem[DEPTH];
+
+  // Advance pointers and occupancy
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= write_ptr + PTR_W'(1);
+      end
+      if (pop) begin
+        read_ptr <= read_ptr + PTR_W'(1);
+      end
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  // Store beats on the gated clock
+  always_ff @(posedge clk_egr) begin
+    if (push) begin
+      hdr_mem[write_ptr] <= push_hdr;
+      data_mem[write_ptr] <= push_data;
+      ctrl_mem[write_ptr] <= '{
+          sop: push_sop,
+          eop: push_eop,
+          dw_count: push_dw_count,
+          internal: push_internal,
+          need: push_need
+      };
+    end
+  end
+
+  assign full = (count == COUNT_W'(DEPTH));
+  assign next_ptr = read_ptr + PTR_W'(1);
+
+  // Expose the head and the entry behind it
+  assign head_valid = (count != '0);
+  assign head_hdr = hdr_mem[read_ptr];
+  assign head_data = data_mem[read_ptr];
+  assign head_sop = ctrl_mem[read_ptr].sop;
+  assign head_eop = ctrl_mem[read_ptr].eop;
+  assign head_dw_count = ctrl_mem[read_ptr].dw_count;
+  assign head_internal = ctrl_mem[read_ptr].internal;
+  assign head_need = ctrl_mem[read_ptr].need;
+
+  assign next_valid = (count > COUNT_W'(1));
+  assign next_hdr = hdr_mem[next_ptr];
+  assign next_data = data_mem[next_ptr];
+  assign next_eop = ctrl_mem[next_ptr].eop;
+  assign next_dw_count = ctrl_mem[next_ptr].dw_count;
+
+endmodule
