@@ -7,7 +7,7 @@ module bn_npt
     parameter int unsigned NUM_TAGS = 64,
     parameter int unsigned CBUF_BYTES = 32768,
     // Reset value of the CPL_TIMEOUT prescale, which times the post-reset quarantine
-    parameter logic [23:0] RESET_PRESCALE = 24'h089544
+    parameter logic [23:0] RESET_PRESCALE = CPL_TIMEOUT_RESET_DEFAULT
 ) (
     input logic clk,
     input logic rst,

@@ -1,7 +1,7 @@
 // Completion timeout prescaler
 
 module bn_npt_timer #(
-    parameter logic [23:0] RESET_PRESCALE = 24'h089544,
+    parameter logic [23:0] RESET_PRESCALE = bn_pkg::CPL_TIMEOUT_RESET_DEFAULT,
     parameter int unsigned AGE_LIMIT = 8,
     localparam int unsigned AGE_W = $clog2(AGE_LIMIT + 1)
 ) (

@@ -27,6 +27,9 @@ package bn_pkg;
   // Register access width carried with a header
   localparam int unsigned REG_DATA_W = 64;
 
+  // Reset value of CPL_TIMEOUT, prescale cycles per age tick
+  localparam logic [23:0] CPL_TIMEOUT_RESET_DEFAULT = 24'h089544;
+
   // Link state reported by the controller
   typedef enum logic [1:0] {
     LINK_L0 = 2'd0,

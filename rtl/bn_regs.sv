@@ -6,7 +6,8 @@ module bn_regs
     parameter int unsigned DATA_W   = 512,
     parameter int unsigned NUM_SEGS = 32,
     parameter int unsigned NUM_RIDS = 32,
-    parameter int unsigned NUM_TAGS = 64
+    parameter int unsigned NUM_TAGS = 64,
+    parameter logic [23:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_RESET_DEFAULT
 ) (
     input logic clk,
     input logic rst,
@@ -246,7 +247,7 @@ module bn_regs
       bar2_limit_q <= '0;
       bar2_log2_q <= 6'd20;
       bar4_log2_q <= 6'd20;
-      cpl_timeout_q <= 24'h089544;
+      cpl_timeout_q <= CPL_TIMEOUT_RESET;
       l1_hyst_q <= 8'd32;
       coalesce_q <= '0;
     end else begin

@@ -13,6 +13,7 @@ module bn_top
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned CPL_HDR_DEPTH = 8,
     parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter logic [23:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_RESET_DEFAULT,
     localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1)
 ) (
     // Side A clock and reset
@@ -420,14 +421,18 @@ module bn_top
   assign a_peer_cfg_raw = {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
   assign b_peer_cfg_raw = {a_cfg.bus_master_en, a_cfg.max_payload, a_cfg.max_read_req};
 
-  bn_sync #(.WIDTH(7)) u_sync_cfg_to_a (
+  bn_sync #(
+      .WIDTH(7)
+  ) u_sync_cfg_to_a (
       .clk (a_clk),
       .rst (a_rst),
       .din (a_peer_cfg_raw),
       .dout(a_peer_cfg_sync)
   );
 
-  bn_sync #(.WIDTH(7)) u_sync_cfg_to_b (
+  bn_sync #(
+      .WIDTH(7)
+  ) u_sync_cfg_to_b (
       .clk (b_clk),
       .rst (b_rst),
       .din (b_peer_cfg_raw),
@@ -487,10 +492,11 @@ module bn_top
   );
 
   bn_regs #(
-      .DATA_W  (DATA_W),
+      .DATA_W(DATA_W),
       .NUM_SEGS(NUM_SEGS),
       .NUM_RIDS(NUM_RIDS),
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS(NUM_TAGS),
+      .CPL_TIMEOUT_RESET(CPL_TIMEOUT_RESET)
   ) u_regs_a (
       .clk         (a_clk),
       .rst         (a_rst),
@@ -517,7 +523,9 @@ module bn_top
   );
 
   // Side A egress
-  bn_tx #(.DATA_W(DATA_W)) u_tx_a (
+  bn_tx #(
+      .DATA_W(DATA_W)
+  ) u_tx_a (
       .clk        (a_clk),
       .rst        (a_rst),
       .clk_egr    (a_clk_egr),
@@ -538,9 +546,10 @@ module bn_top
 
   // Reads of B's hosts issued on A's link
   bn_npt #(
-      .DATA_W    (DATA_W),
-      .NUM_TAGS  (NUM_TAGS),
-      .CBUF_BYTES(CBUF_BYTES)
+      .DATA_W        (DATA_W),
+      .NUM_TAGS      (NUM_TAGS),
+      .CBUF_BYTES    (CBUF_BYTES),
+      .RESET_PRESCALE(CPL_TIMEOUT_RESET)
   ) u_npt_ba (
       .clk           (a_clk),
       .rst           (a_rst),
@@ -593,10 +602,11 @@ module bn_top
   );
 
   bn_regs #(
-      .DATA_W  (DATA_W),
+      .DATA_W(DATA_W),
       .NUM_SEGS(NUM_SEGS),
       .NUM_RIDS(NUM_RIDS),
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS(NUM_TAGS),
+      .CPL_TIMEOUT_RESET(CPL_TIMEOUT_RESET)
   ) u_regs_b (
       .clk         (b_clk),
       .rst         (b_rst),
@@ -623,7 +633,9 @@ module bn_top
   );
 
   // Side B egress
-  bn_tx #(.DATA_W(DATA_W)) u_tx_b (
+  bn_tx #(
+      .DATA_W(DATA_W)
+  ) u_tx_b (
       .clk        (b_clk),
       .rst        (b_rst),
       .clk_egr    (b_clk_egr),
@@ -644,9 +656,10 @@ module bn_top
 
   // Reads of A's hosts issued on B's link
   bn_npt #(
-      .DATA_W    (DATA_W),
-      .NUM_TAGS  (NUM_TAGS),
-      .CBUF_BYTES(CBUF_BYTES)
+      .DATA_W        (DATA_W),
+      .NUM_TAGS      (NUM_TAGS),
+      .CBUF_BYTES    (CBUF_BYTES),
+      .RESET_PRESCALE(CPL_TIMEOUT_RESET)
   ) u_npt_ab (
       .clk           (b_clk),
       .rst           (b_rst),
@@ -677,33 +690,33 @@ module bn_top
       .CPL_HDR_DEPTH (CPL_HDR_DEPTH),
       .CPL_DATA_BEATS(CPL_DATA_BEATS)
   ) u_ord_ab (
-      .wr_clk     (a_clk),
-      .wr_rst     (a_rst),
-      .wr_clk_ing (a_clk_ing),
-      .wr_clk_egr (a_clk_egr),
-      .wr_regs_cfg(a_regs_cfg.user),
-      .ing        (ab_ingress.ord),
-      .hdr_in     (a_xlat_hdr_bus.dst),
-      .cpl_npt    (ab_cpl_from_npt.dst),
-      .cpl_regs   (ab_cpl_from_regs.dst),
-      .wr_ing_req (ab_wr_ing_req),
-      .wr_egr_req (ab_wr_egr_req),
-      .rd_clk     (b_clk),
-      .rd_rst     (b_rst),
-      .rd_clk_egr (b_clk_egr),
-      .rd_cred    (b_cred),
-      .rd_cfg     (b_cfg),
-      .rd_contain (b_contain),
+      .wr_clk           (a_clk),
+      .wr_rst           (a_rst),
+      .wr_clk_ing       (a_clk_ing),
+      .wr_clk_egr       (a_clk_egr),
+      .wr_regs_cfg      (a_regs_cfg.user),
+      .ing              (ab_ingress.ord),
+      .hdr_in           (a_xlat_hdr_bus.dst),
+      .cpl_npt          (ab_cpl_from_npt.dst),
+      .cpl_regs         (ab_cpl_from_regs.dst),
+      .wr_ing_req       (ab_wr_ing_req),
+      .wr_egr_req       (ab_wr_egr_req),
+      .rd_clk           (b_clk),
+      .rd_rst           (b_rst),
+      .rd_clk_egr       (b_clk_egr),
+      .rd_cred          (b_cred),
+      .rd_cfg           (b_cfg),
+      .rd_contain       (b_contain),
       .rd_requester_down(a_down_in_b),
-      .p_out      (ab_p_out.src),
-      .np_out     (ab_np_out.src),
-      .cpl_out    (ab_cpl_out.src),
-      .egr        (ab_egress.ord),
-      .alloc      (ab_alloc.ord),
-      .int_rd_slot(b_int_rd_slot.taker),
-      .rd_queued  (ab_rd_queued),
-      .rd_drop    (ab_rd_drop),
-      .rd_egr_req (ab_rd_egr_req)
+      .p_out            (ab_p_out.src),
+      .np_out           (ab_np_out.src),
+      .cpl_out          (ab_cpl_out.src),
+      .egr              (ab_egress.ord),
+      .alloc            (ab_alloc.ord),
+      .int_rd_slot      (b_int_rd_slot.taker),
+      .rd_queued        (ab_rd_queued),
+      .rd_drop          (ab_rd_drop),
+      .rd_egr_req       (ab_rd_egr_req)
   );
 
   // Queues from B to A
@@ -717,33 +730,33 @@ module bn_top
       .CPL_HDR_DEPTH (CPL_HDR_DEPTH),
       .CPL_DATA_BEATS(CPL_DATA_BEATS)
   ) u_ord_ba (
-      .wr_clk     (b_clk),
-      .wr_rst     (b_rst),
-      .wr_clk_ing (b_clk_ing),
-      .wr_clk_egr (b_clk_egr),
-      .wr_regs_cfg(b_regs_cfg.user),
-      .ing        (ba_ingress.ord),
-      .hdr_in     (b_xlat_hdr_bus.dst),
-      .cpl_npt    (ba_cpl_from_npt.dst),
-      .cpl_regs   (ba_cpl_from_regs.dst),
-      .wr_ing_req (ba_wr_ing_req),
-      .wr_egr_req (ba_wr_egr_req),
-      .rd_clk     (a_clk),
-      .rd_rst     (a_rst),
-      .rd_clk_egr (a_clk_egr),
-      .rd_cred    (a_cred),
-      .rd_cfg     (a_cfg),
-      .rd_contain (a_contain),
+      .wr_clk           (b_clk),
+      .wr_rst           (b_rst),
+      .wr_clk_ing       (b_clk_ing),
+      .wr_clk_egr       (b_clk_egr),
+      .wr_regs_cfg      (b_regs_cfg.user),
+      .ing              (ba_ingress.ord),
+      .hdr_in           (b_xlat_hdr_bus.dst),
+      .cpl_npt          (ba_cpl_from_npt.dst),
+      .cpl_regs         (ba_cpl_from_regs.dst),
+      .wr_ing_req       (ba_wr_ing_req),
+      .wr_egr_req       (ba_wr_egr_req),
+      .rd_clk           (a_clk),
+      .rd_rst           (a_rst),
+      .rd_clk_egr       (a_clk_egr),
+      .rd_cred          (a_cred),
+      .rd_cfg           (a_cfg),
+      .rd_contain       (a_contain),
       .rd_requester_down(b_down_in_a),
-      .p_out      (ba_p_out.src),
-      .np_out     (ba_np_out.src),
-      .cpl_out    (ba_cpl_out.src),
-      .egr        (ba_egress.ord),
-      .alloc      (ba_alloc.ord),
-      .int_rd_slot(a_int_rd_slot.taker),
-      .rd_queued  (ba_rd_queued),
-      .rd_drop    (ba_rd_drop),
-      .rd_egr_req (ba_rd_egr_req)
+      .p_out            (ba_p_out.src),
+      .np_out           (ba_np_out.src),
+      .cpl_out          (ba_cpl_out.src),
+      .egr              (ba_egress.ord),
+      .alloc            (ba_alloc.ord),
+      .int_rd_slot      (a_int_rd_slot.taker),
+      .rd_queued        (ba_rd_queued),
+      .rd_drop          (ba_rd_drop),
+      .rd_egr_req       (ba_rd_egr_req)
   );
 
   // Power management of side A

@@ -1,0 +1,13 @@
+`verilator_config
+
+// Field helpers in the package take the whole header and read a few bits of it
+lint_off -rule UNUSEDSIGNAL -file "*/bn_pkg.sv"
+
+// Register offsets and widths are also used by software and by the register map test
+lint_off -rule UNUSEDPARAM -file "*/bn_pkg.sv"
+
+// The datapath enables are read by the testbench to measure the clock-enable duty
+lint_off -rule UNUSEDSIGNAL -file "*/bn_top.sv" -match "*_en'*"
+
+// The end-of-TLP marker on payload writes is kept for the checkers and the testbench
+lint_off -rule UNUSEDSIGNAL -file "*/bn_ingress_if.sv" -match "*beat_eop*"
