@@ -1,0 +1,100 @@
+// Held reset handshake of one crossing half
+
+module bn_ord_hold #(
+    parameter int unsigned SETTLE = 4
+) (
+    input  logic       clk,
+    input  logic       rst,
+    input  logic       boundary,
+    input  logic [1:0] peer_state,
+    output logic [1:0] state,
+    output logic       run,
+    output logic       stopping,
+    output logic       clear
+);
+
+  // Each step changes one bit, so the state crosses as a Gray code
+  typedef enum logic [1:0] {
+    HOLD_RUN   = 2'b00,
+    HOLD_STOP  = 2'b01,
+    HOLD_CLEAR = 2'b11,
+    HOLD_READY = 2'b10
+  } hold_state_e;
+
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  hold_state_e state_q;
+  hold_state_e peer;
+  logic [1:0] peer_sync;
+  logic [SETTLE_W-1:0] settle_q;
+  logic peer_running;
+  logic peer_stopped;
+
+  // Assume the peer still reads the counts while this side is in reset, so
+  // nothing is cleared before its real state has been seen
+  bn_sync #(
+      .WIDTH      (2),
+      .STAGES     (2),
+      .RESET_VALUE(HOLD_RUN)
+  ) u_sync_peer (
+      .clk (clk),
+      .rst (rst),
+      .din (peer_state),
+      .dout(peer_sync)
+  );
+
+  assign peer = hold_state_e'(peer_sync);
+  assign peer_running = (peer == HOLD_RUN);
+  assign peer_stopped = (peer == HOLD_STOP);
+
+  // Clear the outgoing counts once the peer no longer reads them
+  assign clear = (state_q == HOLD_STOP) && !peer_running;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      // A reset from READY steps back to CLEAR to keep the one-bit rule
+      if (state_q == HOLD_READY) begin
+        state_q <= HOLD_CLEAR;
+      end else if ((state_q == HOLD_CLEAR || state_q == HOLD_STOP) && !peer_running) begin
+        state_q <= HOLD_CLEAR;
+      end else begin
+        state_q <= HOLD_STOP;
+      end
+      settle_q <= '0;
+    end else begin
+      case (state_q)
+        HOLD_RUN: begin
+          if (peer_stopped && boundary) begin
+            state_q <= HOLD_STOP;
+          end
+        end
+        HOLD_STOP: begin
+          if (!peer_running) begin
+            state_q  <= HOLD_CLEAR;
+            settle_q <= '0;
+          end
+        end
+        HOLD_CLEAR: begin
+          if (peer_running) begin
+            state_q <= HOLD_STOP;
+          end else if (settle_q == SETTLE_W'(SETTLE)) begin
+            state_q <= HOLD_READY;
+          end else begin
+            settle_q <= settle_q + 1'b1;
+          end
+        end
+        HOLD_READY: begin
+          if (peer == HOLD_READY || peer_running) begin
+            state_q <= HOLD_RUN;
+          end
+        end
+        default: state_q <= HOLD_STOP;
+      endcase
+    end
+  end
+
+  assign state = state_q;
+  assign run = (state_q == HOLD_RUN);
+  assign stopping = (state_q == HOLD_RUN) && peer_stopped;
+
+endmodule

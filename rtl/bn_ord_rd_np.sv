@@ -1,0 +1,164 @@
+// Non-posted read half
+
+module bn_ord_rd_np
+  import bn_pkg::*;
+#(
+    parameter int unsigned NP_DEPTH = 8,
+    localparam int unsigned META_W = $bits(bn_meta_t),
+    localparam int unsigned NP_ENTRY_W = HDR_W + META_W,
+    localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH),
+    localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1
+) (
+    input logic clk,
+    input logic rst,
+    input logic stopping,
+
+    // Queue
+    input  logic [     NP_CW-1:0] published,
+    input  logic [     NP_CW-1:0] arrived,
+    output logic                  hdr_re,
+    output logic [  NP_IDX_W-1:0] hdr_raddr,
+    input  logic [NP_ENTRY_W-1:0] hdr_rdata,
+    output logic [  NP_IDX_W-1:0] head_idx,
+    input  logic                  head_cleared,
+    output logic                  retire,
+
+    // Tag grant and peer response slot
+    output logic                 alloc_valid,
+    input  logic                 alloc_ready,
+    output logic                 alloc_refuse,
+    output logic [    HDR_W-1:0] alloc_hdr,
+    input  logic [TAG_IDX_W-1:0] alloc_tag,
+    input  logic                 slot_avail,
+    output logic                 slot_take,
+
+    // Non-posted stream toward bn_tx
+    output logic                 out_valid,
+    input  logic                 out_ready,
+    output logic     [HDR_W-1:0] out_hdr,
+    output bn_meta_t             out_meta,
+
+    // Egress state
+    input logic [CRED_HDR_W-1:0] nph_avail,
+    input logic                  contain,
+    input logic                  bus_master_en,
+    input logic                  requester_down,
+
+    output logic idle,
+    output logic busy
+);
+
+  typedef enum logic [1:0] {
+    NP_EMPTY = 2'd0,
+    NP_HEAD  = 2'd1,
+    NP_ALLOC = 2'd2
+  } np_state_e;
+
+  np_state_e state_q;
+  logic [NP_CW-1:0] fetched_q;
+  logic [NP_CW-1:0] retired_q;
+  logic [NP_CW-1:0] retired_next;
+  logic [NP_IDX_W-1:0] fetch_idx_q;
+  logic [NP_IDX_W-1:0] head_idx_q;
+  logic [NP_CW-1:0] discard_left_q;
+  logic requester_down_q;
+  logic refuse_q;
+  logic out_valid_q;
+
+  logic [HDR_W-1:0] head_hdr;
+  bn_meta_t head_meta;
+  logic head_internal;
+  logic discard;
+  logic start_int;
+  logic start_alloc;
+  logic granted;
+  logic load;
+  logic refuse_now;
+
+  assign {head_meta, head_hdr} = hdr_rdata;
+  assign head_internal = (head_meta.route == ROUTE_INT);
+  assign refuse_now = contain || !bus_master_en;
+
+  // Discard entries queued when the requester side went down
+  assign discard = (state_q == NP_HEAD) && (discard_left_q != '0);
+
+  // Start an internal read on a peer slot, a forwarded one on a tag grant
+  assign start_int = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
+      !out_valid_q && head_internal && slot_avail;
+  assign start_alloc = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
+      !out_valid_q && !head_internal && (refuse_now || nph_avail != '0);
+  assign granted = (state_q == NP_ALLOC) && alloc_ready;
+  assign load = start_int || (granted && !refuse_q && discard_left_q == '0);
+
+  assign retire = discard || start_int || granted;
+  assign retired_next = retired_q + NP_CW'(retire);
+
+  // Fetch the next header as the head retires
+  assign hdr_re = (state_q == NP_EMPTY || retire) && (arrived != fetched_q);
+  assign hdr_raddr = fetch_idx_q;
+  assign head_idx = head_idx_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state_q <= NP_EMPTY;
+      fetched_q <= '0;
+      retired_q <= '0;
+      fetch_idx_q <= '0;
+      head_idx_q <= '0;
+      discard_left_q <= '0;
+      requester_down_q <= 1'b0;
+      refuse_q <= 1'b0;
+    end else begin
+      requester_down_q <= requester_down;
+      retired_q <= retired_next;
+
+      if (hdr_re) begin
+        fetched_q <= fetched_q + 1'b1;
+        fetch_idx_q <= (fetch_idx_q == NP_IDX_W'(NP_DEPTH - 1)) ? '0 : fetch_idx_q + 1'b1;
+        head_idx_q <= fetch_idx_q;
+        state_q <= NP_HEAD;
+      end else if (retire) begin
+        state_q <= NP_EMPTY;
+      end else if (start_alloc) begin
+        state_q  <= NP_ALLOC;
+        refuse_q <= refuse_now;
+      end
+
+      if (requester_down && !requester_down_q) begin
+        discard_left_q <= published - retired_next;
+      end else if (retire && discard_left_q != '0) begin
+        discard_left_q <= discard_left_q - 1'b1;
+      end
+    end
+  end
+
+  // Tag request, held until granted
+  assign alloc_valid = (state_q == NP_ALLOC);
+  assign alloc_refuse = refuse_q;
+  assign alloc_hdr = head_hdr;
+  assign slot_take = start_int;
+
+  // Output stage
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid_q <= 1'b0;
+      out_hdr <= '0;
+      out_meta <= '0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+      out_hdr <= head_hdr;
+      out_meta <= head_meta;
+      if (!head_internal) begin
+        out_meta.bridge_tag <= alloc_tag;
+      end
+    end else if (out_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign out_valid = out_valid_q;
+
+  assign idle = !out_valid_q && (state_q != NP_ALLOC);
+  assign busy = (published != retired_q) || !idle;
+
+endmodule
