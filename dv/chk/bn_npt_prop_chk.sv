@@ -1,0 +1,128 @@
+// Tag ownership and drain properties of bn_npt for simulation
+
+module bn_npt_prop_chk #(
+    parameter int unsigned NUM_TAGS = 64,
+    parameter int unsigned NUM_LINES = 512,
+    parameter int unsigned AGE_LIMIT = 8,
+    parameter int unsigned DRAIN_SLACK = 8,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS)
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             tick,
+    input logic             link_contain,
+    input logic             requester_down,
+    input logic             grant,
+    input logic [TAG_W-1:0] grant_tag,
+    input logic             refuse_take,
+    input logic             end_push,
+    input logic [TAG_W-1:0] end_tag,
+    input logic             release_push,
+    input logic [TAG_W-1:0] release_tag,
+    input logic [  TAG_W:0] free_count,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic             cpl_held
+);
+
+  // Every tag is owned by its post-reset quarantine until first released
+  logic [NUM_TAGS-1:0] owned_q;
+  logic [TAG_W:0] owned_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owned_q <= '1;
+    end else begin
+      if (end_push) owned_q[end_tag] <= 1'b0;
+      if (release_push) owned_q[release_tag] <= 1'b0;
+      if (grant) owned_q[grant_tag] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    owned_count = '0;
+    for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+      owned_count = owned_count + (TAG_W + 1)'(owned_q[tag]);
+    end
+  end
+
+  a_grant_free_tag :
+  assert property (@(posedge clk) disable iff (rst) grant |-> !owned_q[grant_tag]);
+
+  a_end_owned_tag :
+  assert property (@(posedge clk) disable iff (rst) end_push |-> owned_q[end_tag]);
+
+  a_release_owned_tag :
+  assert property (@(posedge clk) disable iff (rst) release_push |-> owned_q[release_tag]);
+
+  a_one_free_per_tag :
+  assert property (@(posedge clk) disable iff (rst)
+      end_push && release_push |-> end_tag != release_tag);
+
+  a_tags_conserved :
+  assert property (@(posedge clk) disable iff (rst)
+      owned_count + free_count == (TAG_W + 1)'(NUM_TAGS));
+
+  // An owned tag returns within two timeout intervals of an unstalled output
+  logic [NUM_TAGS-1:0][7:0] owned_ticks_q;
+  logic [NUM_TAGS-1:0] stalled_q;
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
+    always_ff @(posedge clk) begin
+      if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag))) begin
+        owned_ticks_q[tag] <= '0;
+        stalled_q[tag] <= 1'b0;
+      end else begin
+        if (tick && owned_ticks_q[tag] != 8'hFF) begin
+          owned_ticks_q[tag] <= owned_ticks_q[tag] + 1'b1;
+        end
+        if ((out_valid && !out_ready) || requester_down) begin
+          stalled_q[tag] <= 1'b1;
+        end
+      end
+    end
+
+    a_tag_returns :
+    assert property (@(posedge clk) disable iff (rst)
+        !stalled_q[tag] |-> owned_ticks_q[tag] <= 8'(2 * AGE_LIMIT + 4));
+  end
+
+  // After link down, owed and stored completions leave within their bound
+  logic [15:0] ready_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !link_contain || refuse_take) begin
+      ready_cycles_q <= '0;
+    end else if (out_ready && ready_cycles_q != 16'hFFFF) begin
+      ready_cycles_q <= ready_cycles_q + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (rst)
+      ready_cycles_q > 16'(NUM_LINES + NUM_TAGS + DRAIN_SLACK) |-> !cpl_held);
+
+endmodule
+
+bind bn_npt bn_npt_prop_chk #(
+    .NUM_TAGS (NUM_TAGS),
+    .NUM_LINES(NUM_LINES),
+    .AGE_LIMIT(AGE_LIMIT)
+) u_prop_chk (
+    .clk           (clk),
+    .rst           (rst),
+    .tick          (tick),
+    .link_contain  (link_contain),
+    .requester_down(requester_down),
+    .grant         (u_tags.grant),
+    .grant_tag     (alloc.tag[$clog2(NUM_TAGS)-1:0]),
+    .refuse_take   (u_tags.refuse_take),
+    .end_push      (u_tags.end_push),
+    .end_tag       (u_tags.update_tag),
+    .release_push  (u_tags.release_valid),
+    .release_tag   (u_tags.release_tag),
+    .free_count    (u_tags.free_tail_q - u_tags.free_head_q),
+    .out_valid     (cpl_out.valid),
+    .out_ready     (cpl_out.ready),
+    .cpl_held      (cpl_held)
+);

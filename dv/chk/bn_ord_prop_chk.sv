@@ -1,0 +1,229 @@
+// Ordering properties of bn_ord for simulation
+
+module bn_ord_prop_chk
+  import bn_pkg::*;
+#(
+    parameter int unsigned P_WAIT_BOUND = 3,
+    parameter int unsigned DRAIN_BOUND  = 256
+) (
+    // Write half
+    input logic                  wr_clk,
+    input logic                  wr_rst,
+    input logic                  wr_run,
+    input logic                  hdr_valid,
+    input logic      [HDR_W-1:0] hdr,
+    input bn_class_e             cls,
+    input bn_route_e             route,
+    input logic                  cpl_take,
+    input logic      [HDR_W-1:0] cpl_hdr_in,
+
+    // Read half
+    input logic             rd_clk,
+    input logic             rd_rst,
+    input logic             rd_run,
+    input logic             rd_contain,
+    input logic             rd_queued,
+    input logic [      3:0] queued_parts,
+    input logic             rd_drop,
+    input logic             p_sent,
+    input logic             p_valid,
+    input logic             p_ready,
+    input logic             p_sop,
+    input logic [HDR_W-1:0] p_hdr,
+    input logic             p_wait,
+    input logic             p_moved,
+    input logic             np_retire,
+    input logic             np_load,
+    input logic             cpl_valid,
+    input logic             cpl_ready,
+    input logic             cpl_sop,
+    input logic             cpl_skip,
+    input logic             drain_fair,
+    input logic             arrivals
+);
+
+  // Every check restarts from empty queues after a reset or a held reset
+  logic active;
+  assign active = !wr_rst && !rd_rst && wr_run && rd_run;
+
+  // Posted headers in write order, and the P count each NP or Cpl must see sent
+  logic [HDR_W-1:0] p_expect[$];
+  int unsigned np_need[$];
+  int unsigned cpl_need[$];
+  int unsigned last_p_of[bit [15:0]];
+  int unsigned p_written;
+  int unsigned p_gone;
+  logic real_p;
+  logic real_np;
+
+  assign real_p  = hdr_valid && cls == CLS_P && (route == ROUTE_FWD || route == ROUTE_INT);
+  assign real_np = hdr_valid && cls == CLS_NP && (route == ROUTE_FWD || route == ROUTE_INT);
+
+  // Record writes
+  always @(posedge wr_clk) begin
+    if (!active) begin
+      p_expect.delete();
+      np_need.delete();
+      cpl_need.delete();
+      last_p_of.delete();
+      p_written <= 0;
+    end else begin
+      if (real_np) begin
+        if (hdr_ido(hdr)) begin
+          np_need.push_back(last_p_of.exists(hdr_req_id(hdr)) ? last_p_of[hdr_req_id(hdr)] : 0);
+        end else begin
+          np_need.push_back(p_written);
+        end
+      end
+      if (cpl_take) begin
+        if (hdr_ro(cpl_hdr_in)) begin
+          cpl_need.push_back(0);
+        end else if (hdr_ido(cpl_hdr_in)) begin
+          cpl_need.push_back(last_p_of.exists(cpl_completer_id(cpl_hdr_in)
+                             ) ? last_p_of[cpl_completer_id(cpl_hdr_in)] : 0);
+        end else begin
+          cpl_need.push_back(p_written);
+        end
+      end
+      if (real_p) begin
+        p_expect.push_back(hdr);
+        // Update the map at once, it is read only by later headers
+        /* verilator lint_off BLKSEQ */
+        last_p_of[hdr_req_id(hdr)] = p_written + 1;
+        /* verilator lint_on BLKSEQ */
+        p_written <= p_written + 1;
+      end
+    end
+  end
+
+  // Count posted writes sent or dropped, in order
+  always @(posedge rd_clk) begin
+    if (!active) begin
+      p_gone <= 0;
+    end else begin
+      p_gone <= p_gone + 32'(p_sent) + 32'(rd_drop);
+    end
+  end
+
+  logic p_take;
+  logic cpl_start;
+  logic [HDR_W-1:0] p_head;
+  int unsigned np_head_need;
+  int unsigned cpl_head_need;
+  logic p_known;
+  logic np_known;
+  logic cpl_known;
+
+  assign p_take = p_valid && p_ready && p_sop;
+  assign cpl_start = cpl_valid && cpl_ready && cpl_sop;
+
+  always_comb begin
+    p_known = p_expect.size() != 0;
+    np_known = np_need.size() != 0;
+    cpl_known = cpl_need.size() != 0;
+    p_head = p_known ? p_expect[0] : '0;
+    np_head_need = np_known ? np_need[0] : 0;
+    cpl_head_need = cpl_known ? cpl_need[0] : 0;
+  end
+
+  always @(posedge rd_clk) begin
+    if (active) begin
+      if (p_take || rd_drop) void'(p_expect.pop_front());
+      if (np_retire) void'(np_need.pop_front());
+      if (cpl_start || cpl_skip) void'(cpl_need.pop_front());
+    end
+  end
+
+  // Posted writes leave once each and in write order
+  a_p_in_order :
+  assert property (@(posedge rd_clk) disable iff (!active) p_take |-> p_known && p_hdr == p_head);
+
+  a_drop_known :
+  assert property (@(posedge rd_clk) disable iff (!active) rd_drop |-> p_known);
+
+  // An NP passes no earlier P unless IDO allows it
+  a_np_after_p :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      np_retire && np_load |-> np_known && p_gone >= np_head_need);
+
+  // A Cpl passes no earlier P unless RO or IDO allows it
+  a_cpl_after_p :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      cpl_start |-> cpl_known && p_gone >= cpl_head_need);
+
+  // A visible P with credits and a free output moves on whatever NP and Cpl do
+  int unsigned p_wait_cycles;
+
+  always @(posedge rd_clk) begin
+    if (!active || !p_wait || p_moved) begin
+      p_wait_cycles <= 0;
+    end else begin
+      p_wait_cycles <= p_wait_cycles + 1;
+    end
+  end
+
+  a_p_never_waits :
+  assert property (@(posedge rd_clk) disable iff (!active) p_wait_cycles <= P_WAIT_BOUND);
+
+  // Local containment ends within its bound of fair cycles without arrivals
+  int unsigned drain_cycles;
+
+  always @(posedge rd_clk) begin
+    if (!active || !rd_contain || arrivals) begin
+      drain_cycles <= 0;
+    end else if (drain_fair && drain_cycles < DRAIN_BOUND + 1) begin
+      drain_cycles <= drain_cycles + 1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      drain_cycles > DRAIN_BOUND |-> !rd_queued)
+  else
+    $error(
+        "drain bound: busy P %0b NP %0b Cpl %0b write half %0b",
+        queued_parts[3],
+        queued_parts[2],
+        queued_parts[1],
+        queued_parts[0]
+    );
+
+endmodule
+
+bind bn_ord bn_ord_prop_chk #(
+    .DRAIN_BOUND(2 * (P_HDR_DEPTH + CPL_HDR_DEPTH) + 4 * NP_DEPTH + P_DATA_BEATS + 16)
+) u_prop_chk (
+    .wr_clk(wr_clk),
+    .wr_rst(wr_rst),
+    .wr_run(wr_run),
+    .hdr_valid(hdr_in.valid),
+    .hdr(hdr_in.hdr),
+    .cls(hdr_in.meta.cls),
+    .route(hdr_in.meta.route),
+    .cpl_take(u_wr_cpl.take && u_wr_cpl.keep && u_wr_cpl.in_sop),
+    .cpl_hdr_in(u_wr_cpl.in_hdr),
+    .rd_clk(rd_clk),
+    .rd_rst(rd_rst),
+    .rd_run(rd_run),
+    .rd_contain(rd_contain),
+    .rd_queued(rd_queued),
+    .queued_parts({p_busy, np_busy, cpl_busy, wr_busy_rd}),
+    .rd_drop(rd_drop),
+    .p_sent(egr.p_sent),
+    .p_valid(p_out.valid),
+    .p_ready(p_out.ready),
+    .p_sop(p_out.sop),
+    .p_hdr(p_out.hdr),
+    .p_wait      (!rd_contain && p_out.ready && (u_rd_p.published != u_rd_p.fetched_q ||
+                  (u_rd_p.head_valid_q && (!u_rd_p.first || (u_rd_p.credit_ok && !u_rd_p.stopping))))),
+    .p_moved(u_rd_p.load || u_rd_p.head_done),
+    .np_retire(u_rd_np.retire),
+    .np_load(u_rd_np.load),
+    .cpl_valid(cpl_out.valid),
+    .cpl_ready(cpl_out.ready),
+    .cpl_sop(cpl_out.sop),
+    .cpl_skip(u_rd_cpl.skip),
+    .drain_fair  (p_out.ready && cpl_out.ready && np_out.ready && int_rd_slot.avail &&
+                  (!alloc.valid || alloc.ready)),
+    .arrivals(u_rd_p.hdr_re || u_rd_np.hdr_re || u_rd_cpl.hdr_re)
+);

@@ -1,0 +1,545 @@
+// Proof harness of bn_ord
+
+module bn_ord_fv
+  import bn_pkg::*;
+#(
+    parameter int unsigned DATA_W = 128,
+    parameter int unsigned NUM_RIDS = 4,
+    parameter int unsigned P_HDR_DEPTH = 4,
+    parameter int unsigned NP_DEPTH = 2,
+    parameter int unsigned CPL_HDR_DEPTH = 2,
+    parameter bit ONE_CLOCK = 1'b1,
+    parameter bit CLOCK_FAIR = 1'b1,
+    parameter int unsigned CLOCK_RATIO_MAX = 3,
+    parameter bit CONTAIN = 1'b0,
+    parameter bit REACH = 1'b0,
+    parameter int unsigned P_WAIT_BOUND = 8,
+    parameter int unsigned DRAIN_BOUND = 12
+) (
+    input logic wr_clk_in,
+    input logic rd_clk_in,
+
+    // Write-side stimulus
+    input logic any_p_admit,
+    input logic any_np_admit,
+    input logic any_beat,
+    input logic [1:0] any_hdr_sel,
+    input logic [1:0] any_route,
+    input logic any_req,
+    input logic any_ido,
+    input logic any_ro,
+    input logic [1:0] any_len,
+    input logic any_cpl,
+    input logic any_cpl_data,
+    input logic any_tbl_wr,
+    input logic [NUM_RIDS-1:0] any_rid_valid,
+    input logic [NUM_RIDS-1:0][1:0] any_rid_value,
+
+    // Read-side stimulus
+    input logic any_p_ready,
+    input logic any_np_ready,
+    input logic any_cpl_ready,
+    input logic any_p_sent,
+    input logic any_alloc_ready,
+    input logic [1:0] any_alloc_tag,
+    input logic any_slot,
+    input logic any_contain,
+    input logic any_bme
+);
+
+  localparam int unsigned SERIAL_W = 8;
+  localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
+
+  logic wr_clk;
+  logic rd_clk;
+  assign wr_clk = wr_clk_in;
+  assign rd_clk = ONE_CLOCK ? wr_clk_in : rd_clk_in;
+
+  // Keep both clocks running with a bounded ratio. Each half counts its own
+  // edges since it last saw the other clock's toggle bit change.
+  if (!ONE_CLOCK && CLOCK_FAIR) begin : g_clock_fair
+    logic wr_toggle_q = 1'b0;
+    logic rd_toggle_q = 1'b0;
+    logic wr_seen_q = 1'b0;
+    logic rd_seen_q = 1'b0;
+    logic [3:0] wr_edges_q = '0;
+    logic [3:0] rd_edges_q = '0;
+
+    always_ff @(posedge wr_clk) begin
+      wr_toggle_q <= !wr_toggle_q;
+      wr_seen_q   <= rd_toggle_q;
+      wr_edges_q  <= (rd_toggle_q != wr_seen_q) ? '0 : wr_edges_q + 1'b1;
+    end
+
+    always_ff @(posedge rd_clk) begin
+      rd_toggle_q <= !rd_toggle_q;
+      rd_seen_q   <= wr_toggle_q;
+      rd_edges_q  <= (wr_toggle_q != rd_seen_q) ? '0 : rd_edges_q + 1'b1;
+    end
+
+    always_comb begin
+      assume (wr_edges_q < 4'(CLOCK_RATIO_MAX));
+      assume (rd_edges_q < 4'(CLOCK_RATIO_MAX));
+    end
+  end
+
+  // Reset both halves at the start. The solver begins from these values.
+  /* verilator lint_off PROCASSINIT */
+  logic [1:0] wr_start_q = '0;
+  logic [1:0] rd_start_q = '0;
+  /* verilator lint_on PROCASSINIT */
+  logic wr_rst;
+  logic rd_rst;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_start_q != 2'd3) wr_start_q <= wr_start_q + 1'b1;
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_start_q != 2'd3) rd_start_q <= rd_start_q + 1'b1;
+  end
+
+  assign wr_rst = (wr_start_q != 2'd3);
+  assign rd_rst = (rd_start_q != 2'd3);
+
+  // Interfaces
+  bn_cfg_if #(
+      .NUM_SEGS(4),
+      .NUM_RIDS(NUM_RIDS)
+  ) wr_cfg ();
+  bn_ingress_if #(.DATA_W(DATA_W)) ing ();
+  bn_hdr_if hdr_in ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_npt ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_regs ();
+  bn_beat_if #(.DATA_W(DATA_W)) p_out ();
+  bn_beat_if #(.DATA_W(DATA_W)) np_out ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_out ();
+  bn_egress_if egr ();
+  bn_npt_alloc_if alloc ();
+  bn_slot_if int_rd_slot ();
+
+  // Clock requests take part in no property
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wr_ing_req;
+  logic wr_egr_req;
+  logic rd_egr_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_queued;
+  logic rd_drop;
+  logic rd_contain;
+  bn_ctrl_cfg_t rd_cfg;
+  bn_cred_limit_t rd_cred;
+
+  bn_ord #(
+      .DATA_W       (DATA_W),
+      .NUM_RIDS     (NUM_RIDS),
+      .NUM_SEGS     (4),
+      .P_HDR_DEPTH  (P_HDR_DEPTH),
+      .NP_DEPTH     (NP_DEPTH),
+      .CPL_HDR_DEPTH(CPL_HDR_DEPTH)
+  ) dut (
+      .wr_clk           (wr_clk),
+      .wr_rst           (wr_rst),
+      .wr_clk_ing       (wr_clk),
+      .wr_clk_egr       (wr_clk),
+      .wr_regs_cfg      (wr_cfg),
+      .ing              (ing),
+      .hdr_in           (hdr_in),
+      .cpl_npt          (cpl_npt),
+      .cpl_regs         (cpl_regs),
+      .wr_ing_req       (wr_ing_req),
+      .wr_egr_req       (wr_egr_req),
+      .rd_clk           (rd_clk),
+      .rd_rst           (rd_rst),
+      .rd_clk_egr       (rd_clk),
+      .rd_cred          (rd_cred),
+      .rd_cfg           (rd_cfg),
+      .rd_contain       (rd_contain),
+      .rd_requester_down(1'b0),
+      .p_out            (p_out),
+      .np_out           (np_out),
+      .cpl_out          (cpl_out),
+      .egr              (egr),
+      .alloc            (alloc),
+      .int_rd_slot      (int_rd_slot),
+      .rd_queued        (rd_queued),
+      .rd_drop          (rd_drop),
+      .rd_egr_req       (rd_egr_req)
+  );
+
+  // Requester IDs and the table, fixed after reset
+  function automatic logic [15:0] req_id(input logic [1:0] code);
+    return {6'd0, code, 8'h00} + 16'h0100;
+  endfunction
+
+  logic [NUM_RIDS-1:0] rid_valid_q;
+  logic [NUM_RIDS-1:0][1:0] rid_value_q;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      rid_valid_q <= any_rid_valid;
+      rid_value_q <= any_rid_value;
+    end
+  end
+
+  always_comb begin
+    wr_cfg.fwd_en = 1'b1;
+    wr_cfg.bar2_en = 1'b1;
+    wr_cfg.bar4_en = 1'b1;
+    wr_cfg.poison_drop = 1'b0;
+    wr_cfg.rid_check_en = 1'b0;
+    wr_cfg.bar2_xlat = '0;
+    wr_cfg.bar2_limit = '0;
+    wr_cfg.bar2_size_log2 = 6'd20;
+    wr_cfg.bar4_size_log2 = 6'd20;
+    wr_cfg.seg_en = '0;
+    wr_cfg.seg_base = '0;
+    wr_cfg.rid_valid = rid_valid_q;
+    for (int entry = 0; entry < int'(NUM_RIDS); entry++) begin
+      wr_cfg.rid_value[entry] = req_id(rid_value_q[entry]);
+    end
+    wr_cfg.cpl_timeout_prescale = 24'd1;
+    wr_cfg.l1_hyst = 8'd1;
+    wr_cfg.tbl_wr_commit = 1'b0;
+    wr_cfg.rid_tbl_wr = !wr_rst && any_tbl_wr;
+  end
+
+  // Table lookup as bn_xlat does it, lowest index wins
+  logic lookup_hit;
+  logic [RID_IDX_W-1:0] lookup_idx;
+
+  always_comb begin
+    lookup_hit = 1'b0;
+    lookup_idx = '0;
+    for (int entry = int'(NUM_RIDS) - 1; entry >= 0; entry--) begin
+      if (rid_valid_q[entry] && rid_value_q[entry] == {1'b0, any_req}) begin
+        lookup_hit = 1'b1;
+        lookup_idx = RID_IDX_W'(entry);
+      end
+    end
+  end
+
+  // Ghost counts in the write domain
+  logic [SERIAL_W-1:0] p_admitted_q;
+  logic [SERIAL_W-1:0] p_headers_q;
+  logic [SERIAL_W-1:0] p_written_q;
+  logic [SERIAL_W-1:0] np_admitted_q;
+  logic [SERIAL_W-1:0] np_headers_q;
+  logic [SERIAL_W-1:0] np_written_q;
+  logic [SERIAL_W-1:0] cpl_written_q;
+  logic [SERIAL_W-1:0] beats_owed_q;
+  logic [1:0][SERIAL_W-1:0] last_p_of_q;
+  logic stop_inputs;
+
+  // Stop new traffic once containment is seen, as bn_rx does for a down peer
+  assign stop_inputs = CONTAIN && rd_contain;
+
+  // Admission, from the registered free counts
+  assign ing.p_admit = !wr_rst && !ing.peer_held && !stop_inputs && any_p_admit &&
+      ing.p_hdr_free != '0 && ing.p_beat_free != '0;
+  assign ing.p_admit_beats = 1;
+  assign ing.np_admit = !wr_rst && !ing.peer_held && !stop_inputs && any_np_admit &&
+      ing.np_free != '0;
+
+  // One payload beat per posted TLP, at least a cycle after admission
+  assign ing.beat_valid = !wr_rst && any_beat && beats_owed_q != '0;
+  assign ing.beat_data = '0;
+  assign ing.beat_sop = 1'b1;
+  assign ing.beat_eop = 1'b1;
+
+  // Headers in admission order, at least a cycle after admission
+  logic send_p_hdr;
+  logic send_np_hdr;
+  logic p_real;
+  logic np_real;
+  bn_route_e p_route;
+  bn_route_e np_route;
+
+  assign send_p_hdr  = !wr_rst && any_hdr_sel == 2'd1 && p_headers_q != p_admitted_q;
+  assign send_np_hdr = !wr_rst && any_hdr_sel == 2'd2 && np_headers_q != np_admitted_q;
+
+  always_comb begin
+    case (any_route)
+      2'd0: p_route = ROUTE_FWD;
+      2'd1: p_route = ROUTE_INT;
+      default: p_route = ROUTE_DROP;
+    endcase
+    case (any_route)
+      2'd0, 2'd2: np_route = ROUTE_FWD;
+      2'd1: np_route = ROUTE_INT;
+      default: np_route = ROUTE_LOCAL;
+    endcase
+  end
+
+  assign p_real  = send_p_hdr && p_route != ROUTE_DROP;
+  assign np_real = send_np_hdr && np_route != ROUTE_LOCAL;
+
+  always_comb begin
+    hdr_in.valid = send_p_hdr || send_np_hdr;
+    hdr_in.hdr = '0;
+    hdr_in.meta = '0;
+    hdr_in.hdr[9:0] = {8'd0, any_len} + 10'd1;
+    hdr_in.hdr[18] = any_ido;
+    hdr_in.hdr[63:48] = req_id({1'b0, any_req});
+    hdr_in.meta.rid_hit = lookup_hit;
+    hdr_in.meta.rid_idx = lookup_idx;
+    if (send_p_hdr) begin
+      hdr_in.hdr[31:24] = 8'h40;
+      hdr_in.meta.cls = CLS_P;
+      hdr_in.meta.route = p_route;
+      hdr_in.meta.reg_data[SERIAL_W-1:0] = p_written_q;
+    end else begin
+      hdr_in.hdr[31:24] = 8'h00;
+      hdr_in.meta.cls = CLS_NP;
+      hdr_in.meta.route = np_route;
+      hdr_in.meta.reg_data[SERIAL_W-1:0] = p_written_q;
+      hdr_in.meta.reg_data[2*SERIAL_W-1:SERIAL_W] = last_p_of_q[any_req];
+      hdr_in.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] = np_written_q;
+    end
+  end
+
+  // Completions from bn_npt, one beat each, held until taken
+  logic cpl_valid_q;
+  logic cpl_data_q;
+  logic cpl_req_q;
+  logic cpl_ido_q;
+  logic cpl_ro_q;
+  logic [1:0] cpl_len_q;
+  logic cpl_take;
+
+  // Beats offered while the write half is held are dropped, so none are offered
+  assign cpl_take = cpl_npt.valid && cpl_npt.ready;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      cpl_valid_q <= 1'b0;
+      cpl_data_q <= 1'b0;
+      cpl_req_q <= 1'b0;
+      cpl_ido_q <= 1'b0;
+      cpl_ro_q <= 1'b0;
+      cpl_len_q <= '0;
+    end else if (!cpl_valid_q || cpl_take) begin
+      cpl_valid_q <= any_cpl && !stop_inputs;
+      cpl_data_q <= any_cpl_data;
+      cpl_req_q <= any_req;
+      cpl_ido_q <= any_ido;
+      cpl_ro_q <= any_ro;
+      cpl_len_q <= any_len;
+    end
+  end
+
+  // The ghost fields follow the live counts, bn_ord samples them when it takes the beat
+  always_comb begin
+    cpl_npt.valid = cpl_valid_q && !ing.peer_held;
+    cpl_npt.hdr = '0;
+    cpl_npt.hdr[31:24] = cpl_data_q ? 8'h4A : 8'h0A;
+    cpl_npt.hdr[18] = cpl_ido_q;
+    cpl_npt.hdr[13] = cpl_ro_q;
+    cpl_npt.hdr[9:0] = {8'd0, cpl_len_q} + 10'd1;
+    cpl_npt.hdr[63:48] = req_id({1'b0, cpl_req_q});
+    cpl_npt.meta = '0;
+    cpl_npt.meta.cls = CLS_CPL;
+    cpl_npt.meta.route = ROUTE_FWD;
+    cpl_npt.meta.reg_data[SERIAL_W-1:0] = p_written_q;
+    cpl_npt.meta.reg_data[2*SERIAL_W-1:SERIAL_W] = last_p_of_q[cpl_req_q];
+    cpl_npt.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] = cpl_written_q;
+    cpl_npt.data = '0;
+    cpl_npt.sop = 1'b1;
+    cpl_npt.eop = 1'b1;
+    cpl_npt.dw_count = '0;
+    if (cpl_data_q) begin
+      cpl_npt.dw_count = DW_CNT_W'(cpl_len_q) + 1'b1;
+    end
+  end
+
+  always_comb begin
+    cpl_regs.valid = 1'b0;
+    cpl_regs.hdr = '0;
+    cpl_regs.meta = '0;
+    cpl_regs.data = '0;
+    cpl_regs.sop = 1'b0;
+    cpl_regs.eop = 1'b0;
+    cpl_regs.dw_count = '0;
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      p_admitted_q  <= '0;
+      p_headers_q   <= '0;
+      p_written_q   <= '0;
+      np_admitted_q <= '0;
+      np_headers_q  <= '0;
+      np_written_q  <= '0;
+      cpl_written_q <= '0;
+      beats_owed_q  <= '0;
+      last_p_of_q   <= '0;
+    end else begin
+      p_admitted_q  <= p_admitted_q + SERIAL_W'(ing.p_admit);
+      np_admitted_q <= np_admitted_q + SERIAL_W'(ing.np_admit);
+      beats_owed_q  <= beats_owed_q + SERIAL_W'(ing.p_admit) - SERIAL_W'(ing.beat_valid);
+      p_headers_q   <= p_headers_q + SERIAL_W'(send_p_hdr);
+      np_headers_q  <= np_headers_q + SERIAL_W'(send_np_hdr);
+      p_written_q   <= p_written_q + SERIAL_W'(p_real);
+      np_written_q  <= np_written_q + SERIAL_W'(np_real);
+      cpl_written_q <= cpl_written_q + SERIAL_W'(cpl_take);
+      if (p_real) begin
+        last_p_of_q[any_req] <= p_written_q + 1'b1;
+      end
+    end
+  end
+
+  // Read side: credits, configuration and bn_tx
+  always_comb begin
+    rd_cred = '0;
+    rd_cred.ph_inf = 1'b1;
+    rd_cred.pd_inf = 1'b1;
+    rd_cred.nph_inf = 1'b1;
+    rd_cred.npd_inf = 1'b1;
+    rd_cred.cplh_inf = 1'b1;
+    rd_cred.cpld_inf = 1'b1;
+    rd_cfg = '0;
+    rd_cfg.bus_master_en = CONTAIN ? any_bme : 1'b1;
+  end
+
+  // Containment, once raised it stays up
+  logic contain_q;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst) begin
+      contain_q <= 1'b0;
+    end else if (CONTAIN && any_contain) begin
+      contain_q <= 1'b1;
+    end
+  end
+
+  assign rd_contain = contain_q;
+
+  // Fairness under containment: refused reads, internal slots and posted
+  // handoffs to bn_regs are always accepted
+  assign p_out.ready = any_p_ready || rd_contain;
+  assign np_out.ready = any_np_ready || rd_contain;
+  assign cpl_out.ready = any_cpl_ready || rd_contain;
+  assign alloc.ready = any_alloc_ready || (rd_contain && alloc.refuse);
+  assign alloc.tag = TAG_IDX_W'(any_alloc_tag);
+  assign int_rd_slot.avail = any_slot || rd_contain;
+
+  // P handed to bn_tx but not yet sent
+  logic [SERIAL_W-1:0] tx_held_q;
+  logic [SERIAL_W-1:0] p_gone_q;
+  logic [SERIAL_W-1:0] p_out_count_q;
+  logic [SERIAL_W-1:0] np_out_count_q;
+  logic [SERIAL_W-1:0] cpl_out_count_q;
+  logic p_out_take;
+  logic np_out_take;
+  logic np_refused;
+  logic cpl_out_take;
+
+  assign p_out_take = p_out.valid && p_out.ready && p_out.sop;
+  assign np_out_take = np_out.valid && np_out.ready;
+  assign np_refused = alloc.valid && alloc.ready && alloc.refuse;
+  assign cpl_out_take = cpl_out.valid && cpl_out.ready && cpl_out.sop;
+  assign egr.p_sent = !rd_rst && (any_p_sent || rd_contain) && tx_held_q != '0;
+  assign egr.take = 1'b0;
+  assign egr.take_class = CLS_P;
+  assign egr.take_data = '0;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst) begin
+      tx_held_q <= '0;
+      p_gone_q <= '0;
+      p_out_count_q <= '0;
+      np_out_count_q <= '0;
+      cpl_out_count_q <= '0;
+    end else begin
+      tx_held_q <= tx_held_q + SERIAL_W'(p_out.valid && p_out.ready && p_out.eop) -
+          SERIAL_W'(egr.p_sent);
+      p_gone_q <= p_gone_q + SERIAL_W'(egr.p_sent) + SERIAL_W'(rd_drop);
+      p_out_count_q <= p_out_count_q + SERIAL_W'(p_out_take) + SERIAL_W'(rd_drop);
+      np_out_count_q <= np_out_count_q + SERIAL_W'(np_out_take || np_refused);
+      cpl_out_count_q <= cpl_out_count_q + SERIAL_W'(cpl_out_take);
+    end
+  end
+
+  // Posted writes leave once each and in order
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst && p_out_take) begin
+      assert (p_out.meta.reg_data[SERIAL_W-1:0] == p_out_count_q);
+      assert (p_out_count_q < p_written_q);
+    end
+    if (!rd_rst && !CONTAIN) begin
+      assert (!rd_drop);
+    end
+  end
+
+  // An NP leaves once, in order, and only after the P it must follow were sent
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst && np_out_take && !rd_contain) begin
+      assert (np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_out_count_q);
+      if (hdr_ido(np_out.hdr)) begin
+        assert (p_gone_q >= np_out.meta.reg_data[2*SERIAL_W-1:SERIAL_W]);
+      end else begin
+        assert (p_gone_q >= np_out.meta.reg_data[SERIAL_W-1:0]);
+      end
+    end
+  end
+
+  // A Cpl leaves once, in order, and waits for earlier P unless RO allows
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst && cpl_out_take && !rd_contain) begin
+      assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_out_count_q);
+      if (!hdr_ro(cpl_out.hdr)) begin
+        if (hdr_ido(cpl_out.hdr)) begin
+          assert (p_gone_q >= cpl_out.meta.reg_data[2*SERIAL_W-1:SERIAL_W]);
+        end else begin
+          assert (p_gone_q >= cpl_out.meta.reg_data[SERIAL_W-1:0]);
+        end
+      end
+    end
+  end
+
+  // A posted write with a free output never waits, whatever the NP queue does
+  logic [7:0] p_wait_q;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst) begin
+      p_wait_q <= '0;
+    end else if (p_out_take || rd_drop || !p_out.ready || p_out.valid) begin
+      p_wait_q <= '0;
+    end else if (p_out_count_q != p_written_q && p_headers_q == p_admitted_q &&
+                 beats_owed_q == '0) begin
+      p_wait_q <= p_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (ONE_CLOCK && !CONTAIN && !rd_rst) begin
+      assert (p_wait_q <= 8'(P_WAIT_BOUND));
+    end
+  end
+
+  // Local containment ends within its bound after the last input
+  logic [7:0] drain_q;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst || !rd_contain || hdr_in.valid || cpl_take || ing.beat_valid) begin
+      drain_q <= '0;
+    end else if (drain_q != 8'hFF) begin
+      drain_q <= drain_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (CONTAIN && ONE_CLOCK && !rd_rst && drain_q > 8'(DRAIN_BOUND)) begin
+      assert (!rd_queued);
+    end
+  end
+
+  // Reachability. The reach run expects this to fail, which shows that the
+  // other runs see traffic of every class within their depth.
+  always_ff @(posedge rd_clk) begin
+    if (REACH && !rd_rst) begin
+      assert (!(p_out_count_q >= 8'd2 && np_out_count_q != '0 && cpl_out_count_q != '0));
+    end
+  end
+
+endmodule
