@@ -1,0 +1,236 @@
+// Scoreboard of both egress ports and both error ports
+
+class bn_scoreboard;
+  bn_ref_model model;
+  bn_pred exp_p[2][$];
+  bn_pred exp_np[2][$];
+  bn_pred exp_cpl[2][int unsigned][$];
+  bn_pred exp_err[2][$];
+  int unsigned delivered_p[2];
+  bit lossy[2];
+  int unsigned mismatches;
+  int unsigned matched;
+  int unsigned lost;
+  int unsigned ignored;
+  mailbox #(bn_tlp) reads_seen[2];
+  real period_ns[2];
+  real latency_max[2];
+
+  function new(bn_ref_model ref_model);
+    model = ref_model;
+    foreach (reads_seen[i]) reads_seen[i] = new();
+    delivered_p = '{0, 0};
+    lossy = '{0, 0};
+    mismatches = 0;
+    matched = 0;
+    lost = 0;
+    ignored = 0;
+    period_ns = '{2.222, 2.222};
+    latency_max = '{0.0, 0.0};
+  endfunction
+
+  function void fail(string text);
+    mismatches++;
+    $display("[%0t] SCOREBOARD ERROR %s", $time, text);
+  endfunction
+
+  static function int unsigned cpl_key(logic [HDR_W-1:0] hdr);
+    return {cpl_req_id(hdr), 6'd0, cpl_tag(hdr)};
+  endfunction
+
+  // File the expectations of one prediction
+  function void add(bn_pred pred);
+    int x;
+    int y;
+    x = pred.ingress;
+    y = 1 - x;
+    if (pred.err_valid) exp_err[x].push_back(pred);
+    if (pred.out == null) return;
+    if (pred.route == ROUTE_FWD) begin
+      case (pred.out.cls())
+        CLS_P:   exp_p[y].push_back(pred);
+        CLS_NP:  exp_np[y].push_back(pred);
+        default: exp_cpl[y][cpl_key(pred.out.hdr)].push_back(pred);
+      endcase
+    end else if (pred.out.is_cpl()) begin
+      exp_cpl[x][cpl_key(pred.out.hdr)].push_back(pred);
+    end
+  endfunction
+
+  static function logic [HDR_W-1:0] tag_mask();
+    logic [HDR_W-1:0] mask;
+    mask = '1;
+    mask[23] = 1'b0;
+    mask[19] = 1'b0;
+    mask[47:40] = '0;
+    return mask;
+  endfunction
+
+  function bit same(bn_pred pred, bn_tlp got);
+    logic [HDR_W-1:0] mask;
+    mask = pred.hdr_mask & (pred.tag_masked ? tag_mask() : '1);
+    if (((pred.out.hdr ^ got.hdr) & mask) != 0) return 1'b0;
+    if (pred.out.payload.size() != got.payload.size()) return 1'b0;
+    foreach (got.payload[i]) if (pred.out.payload[i] != got.payload[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void check_order(bn_pred pred, bn_tlp got);
+    int unsigned need;
+    if (pred.route != ROUTE_FWD || pred.no_wait) return;
+    need = pred.ido ? pred.ido_snapshot : pred.p_snapshot;
+    if (delivered_p[pred.ingress] < need)
+      fail($sformatf(
+           "%s left after %0d of %0d earlier posted writes",
+           got.describe(),
+           delivered_p[pred.ingress],
+           need
+           ));
+  endfunction
+
+  function void report_diff(string where, bn_pred pred, bn_tlp got);
+    fail($sformatf(
+         "%s mismatch\n    expected %s\n    observed %s", where, pred.out.describe(), got.describe()
+         ));
+    if (pred.out.payload.size() == got.payload.size()) begin
+      foreach (got.payload[i]) begin
+        if (pred.out.payload[i] != got.payload[i]) begin
+          $display("    first payload difference at byte %0d: %02x expected, %02x observed", i,
+                   pred.out.payload[i], got.payload[i]);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // Compare one TLP taken at the transmit port of side y
+  function void observe(int y, bn_tlp got);
+    bn_pred pred;
+    int unsigned key;
+    int found;
+    case (got.cls())
+      CLS_P: begin
+        found = -1;
+        foreach (exp_p[y][i]) begin
+          if (same(exp_p[y][i], got)) begin
+            found = i;
+            break;
+          end
+        end
+
+        // Report an extra TLP, or the expected ones it overtook, then resynchronize
+        if (found < 0) begin
+          if (exp_p[y].size() == 0)
+            fail($sformatf("unexpected at side %0d: %s", y, got.describe()));
+          else report_diff($sformatf("posted at side %0d", y), exp_p[y][0], got);
+          return;
+        end
+        if (found > 0 && !lossy[y]) begin
+          fail($sformatf(
+               "posted at side %0d: %s left before %0d earlier writes, the first %s",
+               y,
+               got.describe(),
+               found,
+               exp_p[y][0].out.describe()
+               ));
+        end
+        lost += found;
+        for (int i = 0; i < found; i++) void'(exp_p[y].pop_front());
+        pred = exp_p[y].pop_front();
+        delivered_p[pred.ingress] = pred.p_snapshot + 1;
+        pred.t_out = got.t_leave;
+        pred.latency = (got.t_leave - pred.request.t_enter) / period_ns[y]
+            - real'(got.enter_stall - pred.request.enter_stall);
+        if (pred.latency > latency_max[y]) latency_max[y] = pred.latency;
+        matched++;
+      end
+      CLS_NP: begin
+        found = -1;
+        foreach (exp_np[y][i]) begin
+          if (same(exp_np[y][i], got)) begin
+            found = i;
+            break;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected read at side %0d: %s", y, got.describe()));
+          return;
+        end
+        pred = exp_np[y][found];
+        exp_np[y].delete(found);
+        check_order(pred, got);
+        model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
+        void'(reads_seen[y].try_put(got));
+        matched++;
+      end
+      default: begin
+        key = cpl_key(got.hdr);
+        if (!exp_cpl[y].exists(key) || exp_cpl[y][key].size() == 0) begin
+          if (lossy[y]) ignored++;
+          else fail($sformatf("unexpected completion at side %0d: %s", y, got.describe()));
+          return;
+        end
+        pred = exp_cpl[y][key].pop_front();
+        if (exp_cpl[y][key].size() == 0) exp_cpl[y].delete(key);
+        if (!same(pred, got)) report_diff($sformatf("completion at side %0d", y), pred, got);
+        else matched++;
+        pred.t_out = got.t_leave;
+        check_order(pred, got);
+      end
+    endcase
+  endfunction
+
+  function void observe_err(int x, bn_err_rpt_t report);
+    foreach (exp_err[x][i]) begin
+      if ((!exp_err[x][i].err_kind_known || exp_err[x][i].err_kind == report.kind)
+          && exp_err[x][i].request.hdr == report.hdr) begin
+        exp_err[x].delete(i);
+        matched++;
+        return;
+      end
+    end
+    if (lossy[x] || lossy[1-x]) ignored++;
+    else
+      fail($sformatf(
+           "unexpected error report at side %0d: type %0d hdr %032x", x, report.kind, report.hdr));
+  endfunction
+
+  function int unsigned pending();
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < 2; s++) begin
+      count += exp_p[s].size() + exp_np[s].size() + exp_err[s].size();
+      foreach (exp_cpl[s][key]) count += exp_cpl[s][key].size();
+    end
+    return count;
+  endfunction
+
+  // Forget what a reset lost
+  function void flush(int s);
+    lost += exp_p[s].size() + exp_np[s].size() + exp_err[s].size();
+    exp_p[s].delete();
+    exp_np[s].delete();
+    exp_err[s].delete();
+    foreach (exp_cpl[s][key]) lost += exp_cpl[s][key].size();
+    exp_cpl[s].delete();
+  endfunction
+
+  function void report_pending();
+    for (int s = 0; s < 2; s++) begin
+      foreach (exp_p[s][i])
+      fail($sformatf("missing at side %0d: %s", s, exp_p[s][i].out.describe()));
+      foreach (exp_np[s][i])
+      fail($sformatf("missing at side %0d: %s", s, exp_np[s][i].out.describe()));
+      foreach (exp_cpl[s][key])
+      foreach (exp_cpl[s][key][i])
+      fail($sformatf("missing at side %0d: %s", s, exp_cpl[s][key][i].out.describe()));
+      foreach (exp_err[s][i])
+      fail($sformatf(
+           "missing error report at side %0d: type %0d for %s",
+           s,
+           exp_err[s][i].err_kind,
+           exp_err[s][i].request.describe()
+           ));
+    end
+  endfunction
+endclass
