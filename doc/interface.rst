@@ -322,9 +322,11 @@ consumed counter per credit type, 8 bits for headers and 12 bits for data.
 The counters are cleared by reset and held at zero while ``x_link_state`` is
 down. A TLP that needs *n* credits of a type may start when::
 
-   (limit - (consumed + n)) mod 2^W < 2^(W-1)
+   (limit - (consumed + n)) mod 2^W <= 2^(W-1)
 
-where W is the counter width, or when that type's infinite flag is set. A TLP
+where W is the counter width, or when that type's infinite flag is set. A
+window of exactly 2^(W-1) credits (2048 data or 128 header credits) is
+therefore usable in full. A TLP
 with payload needs one header credit and ceil(payload bytes / 16) data
 credits of its class. A memory read needs one non-posted header credit and no
 data credit. Credits are consumed in the cycle the first beat is taken.

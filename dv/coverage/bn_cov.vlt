@@ -1,0 +1,28 @@
+`verilator_config
+
+// Coverage exclusions. Each one has its reason above it, and the text after "match:" is
+// expected on its first line, so the report fails once the source has moved.
+
+// Coverage in Verilator 5.052 never counts an if or case arm of a function that returns,
+// so these arms of hdr_left read 0 however often they run.
+// match: if (infinite) begin
+coverage_off -file "*rtl/bn_credit.sv" -lines 46-52
+
+// Coverage in Verilator 5.052 never counts an if or case arm of a function that returns,
+// so these arms of data_left read 0 however often they run.
+// match: if (infinite) begin
+coverage_off -file "*rtl/bn_credit.sv" -lines 60-66
+
+// Coverage in Verilator 5.052 never counts an if or case arm of a function that returns,
+// so these arms of counter_of read 0 however often they run.
+// match: ERR_UR: return IDX_UR;
+coverage_off -file "*rtl/bn_regs_err.sv" -lines 72-77
+
+// Every two-bit code is a named hold state, so the default arm cannot be reached.
+// match: default: state_q <= HOLD_STOP;
+coverage_off -file "*rtl/bn_ord_hold.sv" -lines 105
+
+// A tag state is only ever loaded with reset or one of its six named values, so the
+// default arm cannot be reached.
+// match: default: state_q[index] <= TAG_QUAR;
+coverage_off -file "*rtl/bn_npt_tags.sv" -lines 346
