@@ -31,7 +31,7 @@ lint: $(addprefix lint-,$(LINT_CONFIGS))
 lint-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: verilator -Wall, $* configuration"
-	verilator --lint-only -Wall --top-module bn_top $(LINT_PARAMS_$*) $(RTL_FILES) \
+	verilator --lint-only -Wall --top-module bn_top $(LINT_PARAMS_$*) rtl/bn_lint.vlt $(RTL_FILES) \
 	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@echo "lint: slang, $* configuration"
 	slang --top bn_top $(LINT_PARAMS_$*) $(RTL_FILES) > $(BUILD)/lint/slang_$*.log 2>&1 \

@@ -39,8 +39,9 @@ module bn_tx
 
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
   localparam int unsigned NEED_W = $clog2(MAX_PAYLOAD_BYTES / 16 + 1);
-  localparam int unsigned PEND_W = NEED_W + 1;
-  localparam int unsigned NP_DEPTH = 2;
+  localparam int unsigned PEND_W = NEED_W + 2;
+  localparam int unsigned NP_DEPTH = 4;
+  localparam int unsigned NUM_CHAN = 3;
 
   typedef enum logic [1:0] {
     SRC_P   = 2'd0,
@@ -57,6 +58,17 @@ module bn_tx
     bn_class_e cls;
     logic [NEED_W-1:0] data;
   } take_rec_t;
+
+  // Entry that a source would load into the output register
+  typedef struct packed {
+    logic valid;
+    logic [HDR_W-1:0] hdr;
+    logic [DATA_W-1:0] data;
+    logic sop;
+    logic eop;
+    logic [DW_CNT_W-1:0] dw_count;
+    logic [NEED_W-1:0] need;
+  } cand_t;
 
   logic link_l0;
   logic link_down;
@@ -90,25 +102,31 @@ module bn_tx
   logic p_next_valid;
   logic [HDR_W-1:0] p_next_hdr;
   logic [DATA_W-1:0] p_next_data;
+  logic p_next_sop;
   logic p_next_eop;
   logic [DW_CNT_W-1:0] p_next_dw_count;
+  logic p_next_internal;
+  logic [NEED_W-1:0] p_next_need;
 
   logic np_head_valid;
   logic [HDR_W-1:0] np_head_hdr;
   logic np_head_sop;
   logic np_head_eop;
   logic np_head_internal;
+  logic np_next_valid;
+  logic [HDR_W-1:0] np_next_hdr;
+  logic np_next_sop;
+  logic np_next_eop;
+  logic np_next_internal;
 
-  // Read requests carry no payload, so only the head header and flags are used
+  // Read requests carry no payload, so the data, count and credit fields are left open
   typedef struct packed {
     logic head_data;
     logic [DW_CNT_W-1:0] head_dw_count;
     logic head_need;
-    logic next_valid;
-    logic [HDR_W-1:0] next_hdr;
     logic next_data;
-    logic next_eop;
     logic [DW_CNT_W-1:0] next_dw_count;
+    logic next_need;
   } np_unused_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,21 +140,29 @@ module bn_tx
   logic cpl_head_eop;
   logic [DW_CNT_W-1:0] cpl_head_dw_count;
   logic [NEED_W-1:0] cpl_head_need;
-  // Completions are never internal at this point
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic cpl_head_internal;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_next_valid;
   logic [HDR_W-1:0] cpl_next_hdr;
   logic [DATA_W-1:0] cpl_next_data;
+  logic cpl_next_sop;
   logic cpl_next_eop;
   logic [DW_CNT_W-1:0] cpl_next_dw_count;
+  logic [NEED_W-1:0] cpl_next_need;
+  // Completions are never internal at this point
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cpl_head_internal;
+  logic cpl_next_internal;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic gen_head_valid;
   logic [HDR_W-1:0] gen_head_hdr;
   logic [REG_DATA_W-1:0] gen_head_data;
   logic [DW_CNT_W-1:0] gen_head_dw_count;
   logic [NEED_W-1:0] gen_head_need;
+  logic gen_next_valid;
+  logic [HDR_W-1:0] gen_next_hdr;
+  logic [REG_DATA_W-1:0] gen_next_data;
+  logic [DW_CNT_W-1:0] gen_next_dw_count;
+  logic [NEED_W-1:0] gen_next_need;
   logic gen_slots_used;
 
   // Output register, control on clk and beat on clk_egr
@@ -150,10 +176,18 @@ module bn_tx
   logic [DATA_W-1:0] out_data;
   logic [DW_CNT_W-1:0] out_dw_count;
 
+  // Registered port state
+  logic [NUM_CHAN-1:0] ready_q;
+  logic start_ok_q;
+  logic out_shown;
+  logic port_valid;
+  logic [NUM_CHAN-1:0] chan_ready;
+
   // Arbitration
   logic [1:0] rr_ptr;
+  cand_t cand[NUM_SRC];
+  logic [NUM_SRC-1:0] cand_internal;
   logic [NUM_SRC-1:0] eligible;
-  logic [NUM_SRC-1:0] chan_ready;
   logic [NUM_SRC-1:0] credit_ok;
   logic sel_any;
   src_e sel_src;
@@ -161,15 +195,11 @@ module bn_tx
   logic first_taken;
 
   // Output register load
+  logic cont_mode;
+  logic want_load;
   logic out_load;
-  logic load_next;
-  logic [HDR_W-1:0] load_hdr;
-  logic [DATA_W-1:0] load_data;
-  logic [DW_CNT_W-1:0] load_dw_count;
-  logic load_sop;
-  logic load_eop;
-  logic [NEED_W-1:0] load_need;
   src_e load_src;
+  cand_t load_cand;
   logic out_valid_next;
   logic in_tlp_next;
 
@@ -191,10 +221,20 @@ module bn_tx
   take_rec_t take_last;
   logic [PEND_W-1:0] pend_hdr[3];
   logic [PEND_W-1:0] pend_data[3];
+  logic [PEND_W-1:0] busy_hdr[3];
+  logic [PEND_W-1:0] busy_data[3];
 
   // Nothing leaves while in reset, even in the first cycle of it
   assign link_l0   = !rst && (link == LINK_L0);
   assign link_down = (link == LINK_DOWN);
+
+  function automatic bn_class_e src_class(input src_e src);
+    return (src == SRC_P) ? CLS_P : (src == SRC_NP) ? CLS_NP : CLS_CPL;
+  endfunction
+
+  function automatic logic [1:0] src_chan(input src_e src);
+    return (src == SRC_GEN) ? 2'(SRC_CPL) : 2'(src);
+  endfunction
 
   // Rewrite forwarded requests and completions on entry
   function automatic logic [HDR_W-1:0] with_attr_policy(input logic [HDR_W-1:0] hdr,
@@ -276,8 +316,11 @@ module bn_tx
       .next_valid   (p_next_valid),
       .next_hdr     (p_next_hdr),
       .next_data    (p_next_data),
+      .next_sop     (p_next_sop),
       .next_eop     (p_next_eop),
-      .next_dw_count(p_next_dw_count)
+      .next_dw_count(p_next_dw_count),
+      .next_internal(p_next_internal),
+      .next_need    (p_next_need)
   );
 
   bn_tx_hold #(
@@ -307,11 +350,14 @@ module bn_tx
       .head_dw_count(np_unused.head_dw_count),
       .head_internal(np_head_internal),
       .head_need    (np_unused.head_need),
-      .next_valid   (np_unused.next_valid),
-      .next_hdr     (np_unused.next_hdr),
+      .next_valid   (np_next_valid),
+      .next_hdr     (np_next_hdr),
       .next_data    (np_unused.next_data),
-      .next_eop     (np_unused.next_eop),
-      .next_dw_count(np_unused.next_dw_count)
+      .next_sop     (np_next_sop),
+      .next_eop     (np_next_eop),
+      .next_dw_count(np_unused.next_dw_count),
+      .next_internal(np_next_internal),
+      .next_need    (np_unused.next_need)
   );
 
   bn_tx_hold #(
@@ -344,8 +390,11 @@ module bn_tx
       .next_valid   (cpl_next_valid),
       .next_hdr     (cpl_next_hdr),
       .next_data    (cpl_next_data),
+      .next_sop     (cpl_next_sop),
       .next_eop     (cpl_next_eop),
-      .next_dw_count(cpl_next_dw_count)
+      .next_dw_count(cpl_next_dw_count),
+      .next_internal(cpl_next_internal),
+      .next_need    (cpl_next_need)
   );
 
   bn_tx_gen #(
@@ -369,146 +418,222 @@ module bn_tx
       .head_data    (gen_head_data),
       .head_dw_count(gen_head_dw_count),
       .head_need    (gen_head_need),
+      .next_valid   (gen_next_valid),
+      .next_hdr     (gen_next_hdr),
+      .next_data    (gen_next_data),
+      .next_dw_count(gen_next_dw_count),
+      .next_need    (gen_next_need),
       .slots_used   (gen_slots_used)
   );
 
   function automatic logic credits_fit(
       input logic [CRED_HDR_W-1:0] hdr_avail, input logic [CRED_DATA_W-1:0] data_avail,
-      input logic [PEND_W-1:0] hdr_pend, input logic [PEND_W-1:0] data_pend,
+      input logic [PEND_W-1:0] hdr_busy, input logic [PEND_W-1:0] data_busy,
       input logic [NEED_W-1:0] need);
     logic hdr_fit;
     logic data_fit;
-    hdr_fit  = {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_pend);
-    data_fit = {1'b0, data_avail} >= (CRED_DATA_W + 1)'(data_pend) + (CRED_DATA_W + 1)'(need);
+    hdr_fit  = {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_busy);
+    data_fit = {1'b0, data_avail} >= (CRED_DATA_W + 1)'(data_busy) + (CRED_DATA_W + 1)'(need);
     return hdr_fit && data_fit;
   endfunction
 
+  // Register the port readies and the link state for the arbiter
+  assign chan_ready = {tx.cpl_ready, tx.np_ready, tx.p_ready};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ready_q    <= '0;
+      start_ok_q <= 1'b0;
+    end else begin
+      ready_q    <= chan_ready;
+      start_ok_q <= (link == LINK_L0);
+    end
+  end
+
+  // A first beat is shown only if its channel was ready in the cycle before
+  assign out_shown = out_valid && (in_tlp || (start_ok_q && ready_q[src_chan(out_src)]));
+
+  // Keep a started TLP on the port in L1, start new ones only in L0
+  assign port_valid = !rst && out_shown && (in_tlp ? !link_down : link_l0);
+  assign taken = port_valid && chan_ready[src_chan(out_src)];
+  assign first_taken = taken && !in_tlp;
+
+  // Offer the head, or the entry behind it while the head sits in the output register
+  always_comb begin
+    cand[SRC_P] = '{
+        valid: p_head_valid,
+        hdr: p_head_hdr,
+        data: p_head_data,
+        sop: p_head_sop,
+        eop: p_head_eop,
+        dw_count: p_head_dw_count,
+        need: p_head_need
+    };
+    if (out_valid && (out_src == SRC_P)) begin
+      cand[SRC_P] = '{
+          valid: p_next_valid,
+          hdr: p_next_hdr,
+          data: p_next_data,
+          sop: p_next_sop,
+          eop: p_next_eop,
+          dw_count: p_next_dw_count,
+          need: p_next_need
+      };
+    end
+
+    cand[SRC_NP] = '{
+        valid: np_head_valid,
+        hdr: np_head_hdr,
+        data: '0,
+        sop: np_head_sop,
+        eop: np_head_eop,
+        dw_count: '0,
+        need: '0
+    };
+    if (out_valid && (out_src == SRC_NP)) begin
+      cand[SRC_NP] = '{
+          valid: np_next_valid,
+          hdr: np_next_hdr,
+          data: '0,
+          sop: np_next_sop,
+          eop: np_next_eop,
+          dw_count: '0,
+          need: '0
+      };
+    end
+
+    cand[SRC_CPL] = '{
+        valid: cpl_head_valid,
+        hdr: cpl_head_hdr,
+        data: cpl_head_data,
+        sop: cpl_head_sop,
+        eop: cpl_head_eop,
+        dw_count: cpl_head_dw_count,
+        need: cpl_head_need
+    };
+    if (out_valid && (out_src == SRC_CPL)) begin
+      cand[SRC_CPL] = '{
+          valid: cpl_next_valid,
+          hdr: cpl_next_hdr,
+          data: cpl_next_data,
+          sop: cpl_next_sop,
+          eop: cpl_next_eop,
+          dw_count: cpl_next_dw_count,
+          need: cpl_next_need
+      };
+    end
+
+    cand[SRC_GEN] = '{
+        valid: gen_head_valid,
+        hdr: gen_head_hdr,
+        data: DATA_W'(gen_head_data),
+        sop: 1'b1,
+        eop: 1'b1,
+        dw_count: gen_head_dw_count,
+        need: gen_head_need
+    };
+    if (out_valid && (out_src == SRC_GEN)) begin
+      cand[SRC_GEN] = '{
+          valid: gen_next_valid,
+          hdr: gen_next_hdr,
+          data: DATA_W'(gen_next_data),
+          sop: 1'b1,
+          eop: 1'b1,
+          dw_count: gen_next_dw_count,
+          need: gen_next_need
+      };
+    end
+  end
+
+  // Skip internal operations, which go to bn_regs instead
+  assign cand_internal[SRC_P] = (out_valid && (out_src == SRC_P)) ? p_next_internal : p_head_internal;
+  assign cand_internal[SRC_NP] =
+      (out_valid && (out_src == SRC_NP)) ? np_next_internal : np_head_internal;
+  assign cand_internal[SRC_CPL] = 1'b0;
+  assign cand_internal[SRC_GEN] = 1'b0;
+
+  // Count a first beat on show as spent, because it can be taken in this cycle
+  always_comb begin
+    for (int cls = 0; cls < 3; cls++) begin
+      busy_hdr[cls]  = pend_hdr[cls];
+      busy_data[cls] = pend_data[cls];
+      if (out_shown && !in_tlp && (src_class(out_src) == bn_class_e'(cls))) begin
+        busy_hdr[cls]  = pend_hdr[cls] + PEND_W'(1);
+        busy_data[cls] = pend_data[cls] + PEND_W'(out_need);
+      end
+    end
+  end
+
+  // Check credits per candidate
   assign credit_ok[SRC_P] = credits_fit(
-      egr.ph_avail, egr.pd_avail, pend_hdr[CLS_P], pend_data[CLS_P], p_head_need
+      egr.ph_avail, egr.pd_avail, busy_hdr[CLS_P], busy_data[CLS_P], cand[SRC_P].need
   );
   assign credit_ok[SRC_NP] = credits_fit(
-      egr.nph_avail, egr.npd_avail, pend_hdr[CLS_NP], pend_data[CLS_NP], '0
+      egr.nph_avail, egr.npd_avail, busy_hdr[CLS_NP], busy_data[CLS_NP], '0
   );
   assign credit_ok[SRC_CPL] = credits_fit(
-      egr.cplh_avail, egr.cpld_avail, pend_hdr[CLS_CPL], pend_data[CLS_CPL], cpl_head_need
+      egr.cplh_avail, egr.cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_CPL].need
   );
   assign credit_ok[SRC_GEN] = credits_fit(
-      egr.cplh_avail, egr.cpld_avail, pend_hdr[CLS_CPL], pend_data[CLS_CPL], gen_head_need
+      egr.cplh_avail, egr.cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_GEN].need
   );
 
-  assign chan_ready[SRC_P] = tx.p_ready;
-  assign chan_ready[SRC_NP] = tx.np_ready;
-  assign chan_ready[SRC_CPL] = tx.cpl_ready;
-  assign chan_ready[SRC_GEN] = tx.cpl_ready;
-
-  // Find candidates with a first beat, a ready channel and credits
-  assign eligible[SRC_P] = p_head_valid && p_head_sop && !p_head_internal && !p_dropping;
-  assign eligible[SRC_NP] = np_head_valid && np_head_sop && !np_head_internal;
-  assign eligible[SRC_CPL] = cpl_head_valid && cpl_head_sop && !cpl_dropping;
-  assign eligible[SRC_GEN] = gen_head_valid;
-
+  // Find candidates with a first beat, a channel ready last cycle and credits
   always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      eligible[src] = cand[src].valid && cand[src].sop && !cand_internal[src] && start_ok_q &&
+          ready_q[src_chan(src_e'(src))] && credit_ok[src];
+    end
+    eligible[SRC_P]   = eligible[SRC_P] && !p_dropping;
+    eligible[SRC_CPL] = eligible[SRC_CPL] && !cpl_dropping;
+  end
+
+  // Arbitrate round robin, counting a first beat on show as already sent
+  always_comb begin
+    logic [1:0] base;
+    base = (out_shown && !in_tlp) ? 2'(out_src) + 2'd1 : rr_ptr;
     sel_any = 1'b0;
     sel_src = SRC_P;
     for (int offset = NUM_SRC - 1; offset >= 0; offset--) begin
       logic [1:0] index;
-      index = rr_ptr + 2'(offset);
-      if (eligible[index] && chan_ready[index] && credit_ok[index] && link_l0) begin
+      index = base + 2'(offset);
+      if (eligible[index]) begin
         sel_any = 1'b1;
         sel_src = src_e'(index);
       end
     end
   end
 
-  // Detect the port handshake
-  assign taken = out_valid && link_l0 && chan_ready[out_src];
-  assign first_taken = taken && !in_tlp;
+  // Pick the beat to load, a continuation while a TLP is open or else the arbiter's choice
+  assign cont_mode = (out_shown && !out_eop) || (!out_valid && in_tlp);
+  assign load_src  = cont_mode ? out_src : sel_src;
+  assign load_cand = cand[load_src];
+
+  // Load an empty register, or replace a first beat that is not on show and so cannot be taken
+  always_comb begin
+    want_load = 1'b0;
+    if (!out_valid) begin
+      want_load = in_tlp ? load_cand.valid : sel_any;
+    end else if (!out_shown) begin
+      want_load = sel_any && (sel_src != out_src);
+    end
+  end
 
   // Compute the next output state
   always_comb begin
     out_valid_next = out_valid;
     in_tlp_next = in_tlp;
     out_load = 1'b0;
-    load_next = 1'b0;
-    load_src = out_src;
     if (link_down) begin
       out_valid_next = 1'b0;
       in_tlp_next = 1'b0;
     end else if (taken) begin
-      if (out_eop) begin
-        out_valid_next = 1'b0;
-        in_tlp_next = 1'b0;
-      end else begin
-        in_tlp_next = 1'b1;
-        load_next = 1'b1;
-        out_load = (out_src == SRC_P) ? p_next_valid : cpl_next_valid;
-        out_valid_next = out_load;
-      end
-    end else if (in_tlp) begin
-      if (!out_valid) begin
-        out_load = (out_src == SRC_P) ? p_head_valid : cpl_head_valid;
-        out_valid_next = out_load;
-      end
-    end else if (sel_any) begin
-      // Reselect an untaken first beat every cycle, so a posted write never waits behind it
-      out_load = !out_valid || (sel_src != out_src);
-      load_src = sel_src;
+      in_tlp_next = !out_eop;
+      out_load = cont_mode ? load_cand.valid : sel_any;
+      out_valid_next = out_load;
+    end else if (want_load) begin
+      out_load = 1'b1;
       out_valid_next = 1'b1;
-    end else begin
-      out_valid_next = 1'b0;
-    end
-  end
-
-  // Select the beat to load
-  always_comb begin
-    load_hdr = p_head_hdr;
-    load_data = p_head_data;
-    load_dw_count = p_head_dw_count;
-    load_sop = p_head_sop;
-    load_eop = p_head_eop;
-    load_need = p_head_need;
-    if (load_next) begin
-      if (out_src == SRC_P) begin
-        load_hdr = p_next_hdr;
-        load_data = p_next_data;
-        load_dw_count = p_next_dw_count;
-        load_eop = p_next_eop;
-      end else begin
-        load_hdr = cpl_next_hdr;
-        load_data = cpl_next_data;
-        load_dw_count = cpl_next_dw_count;
-        load_eop = cpl_next_eop;
-      end
-      load_sop = 1'b0;
-    end else begin
-      case (load_src)
-        SRC_NP: begin
-          load_hdr = np_head_hdr;
-          load_data = '0;
-          load_dw_count = '0;
-          load_sop = np_head_sop;
-          load_eop = np_head_eop;
-          load_need = '0;
-        end
-        SRC_CPL: begin
-          load_hdr = cpl_head_hdr;
-          load_data = cpl_head_data;
-          load_dw_count = cpl_head_dw_count;
-          load_sop = cpl_head_sop;
-          load_eop = cpl_head_eop;
-          load_need = cpl_head_need;
-        end
-        SRC_GEN: begin
-          load_hdr = gen_head_hdr;
-          load_data = DATA_W'(gen_head_data);
-          load_dw_count = gen_head_dw_count;
-          load_sop = 1'b1;
-          load_eop = 1'b1;
-          load_need = gen_head_need;
-        end
-        default: begin
-        end
-      endcase
     end
   end
 
@@ -526,9 +651,9 @@ module bn_tx
       in_tlp    <= in_tlp_next;
       if (out_load) begin
         out_src  <= load_src;
-        out_sop  <= load_sop;
-        out_eop  <= load_eop;
-        out_need <= load_need;
+        out_sop  <= load_cand.sop;
+        out_eop  <= load_cand.eop;
+        out_need <= load_cand.need;
       end
       if (first_taken) begin
         rr_ptr <= 2'(out_src) + 2'd1;
@@ -538,9 +663,9 @@ module bn_tx
 
   always_ff @(posedge clk_egr) begin
     if (out_load) begin
-      out_hdr      <= load_hdr;
-      out_data     <= load_data;
-      out_dw_count <= load_dw_count;
+      out_hdr      <= load_cand.hdr;
+      out_data     <= load_cand.data;
+      out_dw_count <= load_cand.dw_count;
     end
   end
 
@@ -551,13 +676,13 @@ module bn_tx
   assign tx.eop = out_eop;
   assign tx.dw_count = out_dw_count;
   assign tx.bar = BAR_NONE;
-  assign tx.p_valid = out_valid && link_l0 && (out_src == SRC_P);
-  assign tx.np_valid = out_valid && link_l0 && (out_src == SRC_NP);
-  assign tx.cpl_valid = out_valid && link_l0 && ((out_src == SRC_CPL) || (out_src == SRC_GEN));
+  assign tx.p_valid = port_valid && (out_src == SRC_P);
+  assign tx.np_valid = port_valid && (out_src == SRC_NP);
+  assign tx.cpl_valid = port_valid && ((out_src == SRC_CPL) || (out_src == SRC_GEN));
 
   // Spend credits with the first beat
   assign egr.take = first_taken && out_sop;
-  assign egr.take_class = (out_src == SRC_P) ? CLS_P : (out_src == SRC_NP) ? CLS_NP : CLS_CPL;
+  assign egr.take_class = src_class(out_src);
   assign egr.take_data = CRED_DATA_W'(out_need);
 
   // Register the credits of this take and the last one per class, so none is spent twice
@@ -648,8 +773,8 @@ module bn_tx
   assign int_op.meta = int_meta_q;
   assign egr.p_sent = p_sent_q && !rst;
 
-  // Report status to bn_pm
+  // Report status to bn_pm, from registered state and the input valids only
   assign gen_pending = gen_slots_used;
-  assign egr_req = p_push || np_push || cpl_push || out_load;
+  assign egr_req = p_push || np_push || cpl_push || out_shown || want_load;
 
 endmodule

@@ -24,6 +24,8 @@ module bn_tx_chk
     input logic tx_np_ready,
     input logic tx_cpl_ready,
     input logic in_tlp,
+    input logic out_load,
+    input logic egr_req,
 
     // Credits
     input logic [CRED_HDR_W-1:0] ph_avail,
@@ -61,9 +63,23 @@ module bn_tx_chk
       {tx_p_valid, tx_np_valid, tx_cpl_valid}
   ));
 
-  // Presented only in L0
-  a_l0_only :
-  assert property (@(posedge clk) disable iff (rst) any_valid |-> (link == LINK_L0));
+  // Start only in L0, finish in L0 or L1
+  a_start_l0 :
+  assert property (@(posedge clk) disable iff (rst) (any_valid && !in_tlp) |-> (link == LINK_L0));
+  a_not_down :
+  assert property (@(posedge clk) disable iff (rst) any_valid |-> (link != LINK_DOWN));
+
+  // Offer a first beat only on a channel that was ready in the cycle before
+  a_p_ready_before :
+  assert property (@(posedge clk) disable iff (rst) (tx_p_valid && !in_tlp) |-> $past(tx_p_ready));
+  a_np_ready_before :
+  assert property (@(posedge clk) disable iff (rst) (tx_np_valid && !in_tlp) |-> $past(
+      tx_np_ready
+  ));
+  a_cpl_ready_before :
+  assert property (@(posedge clk) disable iff (rst) (tx_cpl_valid && !in_tlp) |-> $past(
+      tx_cpl_ready
+  ));
 
   // Presented only with credits
   a_p_credits :
@@ -78,7 +94,7 @@ module bn_tx_chk
 
   // Once a TLP has started, every beat is held until taken
   a_hold_p :
-  assert property (@(posedge clk) disable iff (rst || link != LINK_L0)
+  assert property (@(posedge clk) disable iff (rst || link == LINK_DOWN)
       (tx_p_valid && !tx_p_ready && in_tlp) |=> tx_p_valid && $stable(
       tx_hdr
   ) && $stable(
@@ -91,7 +107,7 @@ module bn_tx_chk
       tx_eop
   ));
   a_hold_cpl :
-  assert property (@(posedge clk) disable iff (rst || link != LINK_L0)
+  assert property (@(posedge clk) disable iff (rst || link == LINK_DOWN)
       (tx_cpl_valid && !tx_cpl_ready && in_tlp) |=> tx_cpl_valid && $stable(
       tx_hdr
   ) && $stable(
@@ -112,6 +128,10 @@ module bn_tx_chk
   // Credits spent with a first beat only
   a_take :
   assert property (@(posedge clk) disable iff (rst) take |-> taken && tx_sop && !in_tlp);
+
+  // Every load of the output register has the egress clock
+  a_egr_clock :
+  assert property (@(posedge clk) disable iff (rst) out_load |-> egr_req);
 
   // Holding buffers never overrun
   a_p_push :
@@ -155,6 +175,8 @@ bind bn_tx bn_tx_chk #(
     .tx_np_ready (tx.np_ready),
     .tx_cpl_ready(tx.cpl_ready),
     .in_tlp      (in_tlp),
+    .out_load    (out_load),
+    .egr_req     (egr_req),
     .ph_avail    (egr.ph_avail),
     .pd_avail    (egr.pd_avail),
     .nph_avail   (egr.nph_avail),

@@ -30,6 +30,13 @@ module bn_tx_gen
     output logic [  DW_CNT_W-1:0] head_dw_count,
     output logic [    NEED_W-1:0] head_need,
 
+    // Entry behind the head
+    output logic                  next_valid,
+    output logic [     HDR_W-1:0] next_hdr,
+    output logic [REG_DATA_W-1:0] next_data,
+    output logic [  DW_CNT_W-1:0] next_dw_count,
+    output logic [    NEED_W-1:0] next_need,
+
     output logic slots_used
 );
 
@@ -45,6 +52,7 @@ module bn_tx_gen
   gen_entry_t entry_mem[GEN_SLOTS];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] next_ptr;
   logic [COUNT_W-1:0] count;
   logic [COUNT_W-1:0] used;
 
@@ -56,6 +64,7 @@ module bn_tx_gen
   logic [HDR_W-1:0] ur_hdr;
   logic [PTR_W-1:0] rsp_ptr;
   logic [6:0] lower_addr;
+  logic mem_read;
 
   // Classify non-posted headers
   assign np_seen = hdr_in.valid && (hdr_in.meta.cls == CLS_NP);
@@ -64,7 +73,8 @@ module bn_tx_gen
       (hdr_in.meta.route != ROUTE_LOCAL);
 
   // Build the Unsupported Request completion
-  assign lower_addr = 7'(hdr_addr(hdr_in.hdr));
+  assign mem_read = (hdr_type(hdr_in.hdr) == TYPE_MEM) || (hdr_type(hdr_in.hdr) == TYPE_MEM_LK);
+  assign lower_addr = mem_read ? 7'(hdr_addr(hdr_in.hdr)) : 7'd0;
   // A 4 KB byte count wraps to zero, as the field encodes it
   assign ur_byte_count = 12'(read_byte_count(
       hdr_len_dw(hdr_in.hdr), hdr_first_be(hdr_in.hdr), hdr_last_be(hdr_in.hdr)
@@ -130,5 +140,13 @@ module bn_tx_gen
   assign head_data = entry_mem[read_ptr].data;
   assign head_dw_count = entry_mem[read_ptr].dw_count;
   assign head_need = NEED_W'(hdr_has_data(entry_mem[read_ptr].hdr));
+
+  // Present the entry behind it
+  assign next_ptr = read_ptr + PTR_W'(1);
+  assign next_valid = (count > COUNT_W'(1));
+  assign next_hdr = entry_mem[next_ptr].hdr;
+  assign next_data = entry_mem[next_ptr].data;
+  assign next_dw_count = entry_mem[next_ptr].dw_count;
+  assign next_need = NEED_W'(hdr_has_data(entry_mem[next_ptr].hdr));
 
 endmodule

@@ -38,8 +38,11 @@ module bn_tx_hold
     output logic                 next_valid,
     output logic [    HDR_W-1:0] next_hdr,
     output logic [PAYLOAD_W-1:0] next_data,
+    output logic                 next_sop,
     output logic                 next_eop,
-    output logic [ DW_CNT_W-1:0] next_dw_count
+    output logic [ DW_CNT_W-1:0] next_dw_count,
+    output logic                 next_internal,
+    output logic [   NEED_W-1:0] next_need
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
@@ -110,7 +113,10 @@ module bn_tx_hold
   assign next_valid = (count > COUNT_W'(1));
   assign next_hdr = hdr_mem[next_ptr];
   assign next_data = data_mem[next_ptr];
+  assign next_sop = ctrl_mem[next_ptr].sop;
   assign next_eop = ctrl_mem[next_ptr].eop;
   assign next_dw_count = ctrl_mem[next_ptr].dw_count;
+  assign next_internal = ctrl_mem[next_ptr].internal;
+  assign next_need = ctrl_mem[next_ptr].need;
 
 endmodule
