@@ -13,7 +13,12 @@ module bn_ord
     parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned CPL_HDR_DEPTH = 8,
-    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    // Admission stays off after a hold until a TLP dropped in the last held cycle
+    // has ended and its header has left the ingress pipeline. That allows its
+    // largest payload at half the beat rate plus 16 cycles for the rx and xlat
+    // stages with margin.
+    parameter int unsigned QUIET_CYCLES = 2 * (MAX_PAYLOAD_BYTES * 8 / DATA_W) + 16
 ) (
     // Write half, ingress side clock
     input  logic             wr_clk,
@@ -221,7 +226,8 @@ module bn_ord
       .P_HDR_DEPTH (P_HDR_DEPTH),
       .P_DATA_BEATS(P_DATA_BEATS),
       .NP_DEPTH    (NP_DEPTH),
-      .SEQ_W       (SEQ_W)
+      .SEQ_W       (SEQ_W),
+      .QUIET_CYCLES(QUIET_CYCLES)
   ) u_wr (
       .clk            (wr_clk),
       .rst            (wr_half_rst),

@@ -26,6 +26,7 @@ module bn_ord_chk
     input logic                       wr_rst,
     input logic                       wr_run,
     input logic                       wr_clear,
+    input logic      [           1:0] wr_state,
     input logic      [           7:0] p_hdr_free,
     input logic      [           7:0] p_beat_free,
     input logic      [           7:0] np_free,
@@ -263,6 +264,26 @@ module bn_ord_chk
   a_rd_stop_state :
   assert property (@(posedge rd_clk) rd_run |-> (rd_state == 2'b00));
 
+  // Hold states cross as a Gray code
+  a_wr_state_step :
+  assert property (@(posedge wr_clk) disable iff (!wr_armed_q[1]) $countones(
+      wr_state ^ $past(wr_state)
+  ) <= 1);
+
+  a_rd_state_step :
+  assert property (@(posedge rd_clk) disable iff (!rd_armed_q[1]) $countones(
+      rd_state ^ $past(rd_state)
+  ) <= 1);
+
+  // Counts are zero in CLEAR and READY (2'b11, 2'b10), so the peer can start from zero
+  a_pub_zero_held :
+  assert property (@(posedge wr_clk) disable iff (!wr_armed_q[1])
+      wr_state[1] |-> (p_pub_gray == '0) && (np_pub_gray == '0) && (cpl_pub_gray == '0));
+
+  a_rel_zero_held :
+  assert property (@(posedge rd_clk) disable iff (!rd_armed_q[1])
+      rd_state[1] |-> (p_hdr_rel_gray == '0) && (sent_gray == '0));
+
   // Streams hold a presented beat until it is taken
   a_p_hold :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
@@ -446,6 +467,7 @@ bind bn_ord bn_ord_chk #(
     .wr_rst           (wr_rst),
     .wr_run           (wr_run),
     .wr_clear         (wr_clear),
+    .wr_state         (wr_state),
     .p_hdr_free       (ing.p_hdr_free),
     .p_beat_free      (ing.p_beat_free),
     .np_free          (ing.np_free),

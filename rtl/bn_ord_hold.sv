@@ -27,8 +27,11 @@ module bn_ord_hold #(
   hold_state_e peer;
   logic [1:0] peer_sync;
   logic [SETTLE_W-1:0] settle_q;
+  logic settled;
   logic peer_running;
   logic peer_stopped;
+  logic peer_in_reset;
+  logic counts_idle;
 
   // Assume the peer still reads the counts while this side is in reset, so
   // nothing is cleared before its real state has been seen
@@ -46,16 +49,20 @@ module bn_ord_hold #(
   assign peer = hold_state_e'(peer_sync);
   assign peer_running = (peer == HOLD_RUN);
   assign peer_stopped = (peer == HOLD_STOP);
+  assign peer_in_reset = (peer == HOLD_STOP) || (peer == HOLD_CLEAR);
+  assign settled = (settle_q == SETTLE_W'(SETTLE));
 
-  // Clear the outgoing counts once the peer no longer reads them
-  assign clear = (state_q == HOLD_STOP) && !peer_running;
+  // Clear the outgoing counts once the peer is seen in its own reset states.
+  // In reset, CLEAR and READY clear them again at once. That changes nothing
+  // after a handshake and removes power-up values, which no peer can have read
+  // because a peer runs only after seeing this half pass through STOP or CLEAR.
+  assign counts_idle = (state_q == HOLD_CLEAR) || (state_q == HOLD_READY);
+  assign clear = ((state_q == HOLD_STOP) && peer_in_reset) || (rst && counts_idle);
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      // A reset from READY steps back to CLEAR to keep the one-bit rule
+      // Step back from READY through CLEAR to keep the one-bit rule
       if (state_q == HOLD_READY) begin
-        state_q <= HOLD_CLEAR;
-      end else if ((state_q == HOLD_CLEAR || state_q == HOLD_STOP) && !peer_running) begin
         state_q <= HOLD_CLEAR;
       end else begin
         state_q <= HOLD_STOP;
@@ -68,23 +75,30 @@ module bn_ord_hold #(
             state_q <= HOLD_STOP;
           end
         end
+        // Leave STOP only on the peer's own reset states, never on a READY or
+        // RUN that may be a value left over from before the peer's clock ran
         HOLD_STOP: begin
-          if (!peer_running) begin
+          if (peer_in_reset) begin
             state_q  <= HOLD_CLEAR;
             settle_q <= '0;
           end
         end
+        // Stay in CLEAR while the peer is in STOP, so the peer can see it
         HOLD_CLEAR: begin
           if (peer_running) begin
             state_q <= HOLD_STOP;
-          end else if (settle_q == SETTLE_W'(SETTLE)) begin
+          end else if (settled && !peer_stopped) begin
             state_q <= HOLD_READY;
-          end else begin
+          end else if (!settled) begin
             settle_q <= settle_q + 1'b1;
           end
         end
+        // Return to CLEAR when the peer starts over from STOP
         HOLD_READY: begin
-          if (peer == HOLD_READY || peer_running) begin
+          if (peer_stopped) begin
+            state_q  <= HOLD_CLEAR;
+            settle_q <= '0;
+          end else if (peer == HOLD_READY || peer_running) begin
             state_q <= HOLD_RUN;
           end
         end

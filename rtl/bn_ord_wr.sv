@@ -8,6 +8,7 @@ module bn_ord_wr
     parameter int unsigned P_DATA_BEATS = 16,
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned SEQ_W = 5,
+    parameter int unsigned QUIET_CYCLES = 2 * (MAX_PAYLOAD_BYTES * 8 / DATA_W) + 16,
     localparam int unsigned CNT_W = 8,
     localparam int unsigned BEAT_CNT_W = $clog2(MAX_PAYLOAD_BYTES * 8 / DATA_W + 1),
     localparam int unsigned META_W = $bits(bn_meta_t),
@@ -19,9 +20,8 @@ module bn_ord_wr
     localparam int unsigned PH_CW = $clog2(P_HDR_DEPTH) + 1,
     localparam int unsigned PD_CW = $clog2(P_DATA_BEATS) + 1,
     localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1,
-    localparam int unsigned MAX_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W,
-    localparam int unsigned QUIET_CYCLES = 2 * MAX_BEATS + 16,
-    localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 1)
+    // One spare count keeps the width legal for a quiet period of zero
+    localparam int unsigned QUIET_W = $clog2(QUIET_CYCLES + 2)
 ) (
     input logic clk,
     input logic rst,
