@@ -113,14 +113,15 @@ module bn_ord_wr
     end
   end
 
-  // Classify headers. A header with no admission waiting for it belongs to a TLP
-  // that the ingress dropped while this half was held, so it reserved nothing here.
+  // Classify headers. A header marked no_resv belongs to a TLP that the ingress
+  // dropped while this half was held, so it reserved nothing here. A header with no
+  // admission waiting for it is ignored as well, to cover admissions lost to a reset.
   assign p_hdr_open = (p_open_q != '0);
   assign np_hdr_open = (np_open_q != '0);
-  assign p_hdr_take = !rst && hdr_valid && (meta.cls == CLS_P) && p_hdr_open;
-  assign np_hdr_take = !rst && hdr_valid && (meta.cls == CLS_NP) && np_hdr_open &&
+  assign p_hdr_take = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_P) && p_hdr_open;
+  assign np_hdr_take = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_NP) && np_hdr_open &&
       (meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
-  assign np_return = !rst && hdr_valid && (meta.cls == CLS_NP) && np_hdr_open &&
+  assign np_return = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_NP) && np_hdr_open &&
       !(meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
   assign p_write = p_hdr_take && (meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
 

@@ -32,8 +32,8 @@ package bn_pkg;
 
   // Link state reported by the controller
   typedef enum logic [1:0] {
-    LINK_L0 = 2'd0,
-    LINK_L1 = 2'd1,
+    LINK_L0   = 2'd0,
+    LINK_L1   = 2'd1,
     LINK_DOWN = 2'd2
   } bn_link_e;
 
@@ -50,8 +50,8 @@ package bn_pkg;
 
   // TLP class of a queue or channel
   typedef enum logic [1:0] {
-    CLS_P = 2'd0,
-    CLS_NP = 2'd1,
+    CLS_P   = 2'd0,
+    CLS_NP  = 2'd1,
     CLS_CPL = 2'd2
   } bn_class_e;
 
@@ -76,10 +76,10 @@ package bn_pkg;
 
   // Completion status
   typedef enum logic [2:0] {
-    CPL_SC = 3'b000,
-    CPL_UR = 3'b001,
+    CPL_SC  = 3'b000,
+    CPL_UR  = 3'b001,
     CPL_CRS = 3'b010,
-    CPL_CA = 3'b100
+    CPL_CA  = 3'b100
   } bn_cpl_status_e;
 
   // Fmt field
@@ -215,10 +215,9 @@ package bn_pkg;
     return result;
   endfunction
 
-  function automatic logic [HDR_W-1:0] cpl_with_ids(input logic [HDR_W-1:0] hdr,
-                                                    input logic [15:0] completer_id,
-                                                    input logic [15:0] req_id,
-                                                    input logic [9:0] tag);
+  function automatic logic [HDR_W-1:0] cpl_with_ids(
+      input logic [HDR_W-1:0] hdr, input logic [15:0] completer_id, input logic [15:0] req_id,
+      input logic [9:0] tag);
     logic [HDR_W-1:0] result;
     result = hdr;
     result[63:48] = completer_id;
@@ -249,16 +248,11 @@ package bn_pkg;
   endfunction
 
   // Build a completion header
-  function automatic logic [HDR_W-1:0] cpl_make(input logic with_data,
-                                                input logic [2:0] status,
-                                                input logic [15:0] completer_id,
-                                                input logic [11:0] byte_count,
-                                                input logic [15:0] req_id,
-                                                input logic [9:0] tag,
-                                                input logic [6:0] lower_addr,
-                                                input logic [9:0] length_dw,
-                                                input logic [2:0] tc,
-                                                input logic [2:0] attr);
+  function automatic logic [HDR_W-1:0] cpl_make(
+      input logic with_data, input logic [2:0] status, input logic [15:0] completer_id,
+      input logic [11:0] byte_count, input logic [15:0] req_id, input logic [9:0] tag,
+      input logic [6:0] lower_addr, input logic [9:0] length_dw, input logic [2:0] tc,
+      input logic [2:0] attr);
     logic [HDR_W-1:0] result;
     result = '0;
     result[31:29] = with_data ? FMT_3DW_D : FMT_3DW_ND;
@@ -279,16 +273,15 @@ package bn_pkg;
   endfunction
 
   // Bytes a read asks for, from its length and byte enables
-  function automatic logic [BCNT_W-1:0] read_byte_count(input logic [LEN_W:0] len_dw,
-                                                        input logic [3:0] first_be,
-                                                        input logic [3:0] last_be);
+  function automatic logic [BCNT_W-1:0] read_byte_count(
+      input logic [LEN_W:0] len_dw, input logic [3:0] first_be, input logic [3:0] last_be);
     logic [BCNT_W-1:0] total;
     logic [BCNT_W-1:0] first_skip;
     logic [BCNT_W-1:0] last_skip;
     logic [BCNT_W-1:0] top_skip;
     first_skip = first_be[0] ? 'd0 : first_be[1] ? 'd1 : first_be[2] ? 'd2 : 'd3;
-    last_skip = last_be[3] ? 'd0 : last_be[2] ? 'd1 : last_be[1] ? 'd2 : 'd3;
-    top_skip = first_be[3] ? 'd0 : first_be[2] ? 'd1 : first_be[1] ? 'd2 : 'd3;
+    last_skip  = last_be[3] ? 'd0 : last_be[2] ? 'd1 : last_be[1] ? 'd2 : 'd3;
+    top_skip   = first_be[3] ? 'd0 : first_be[2] ? 'd1 : first_be[1] ? 'd2 : 'd3;
     if (first_be == 4'd0) begin
       // A zero-length read returns a byte count of 1
       total = BCNT_W'(1);
@@ -301,7 +294,8 @@ package bn_pkg;
   endfunction
 
   // Payload byte count to beats on the data bus
-  function automatic int unsigned beats_for_dw(input int unsigned len_dw, input int unsigned data_w);
+  function automatic int unsigned beats_for_dw(input int unsigned len_dw,
+                                               input int unsigned data_w);
     return (len_dw + data_w / DW_BITS - 1) / (data_w / DW_BITS);
   endfunction
 
@@ -344,6 +338,7 @@ package bn_pkg;
     logic [15:0] orig_req_id;
     logic [9:0] orig_tag;
     logic [TAG_IDX_W-1:0] bridge_tag;
+    logic no_resv;
     logic [REG_DATA_W-1:0] reg_data;
   } bn_meta_t;
 

@@ -3,7 +3,7 @@
 module bn_regs
   import bn_pkg::*;
 #(
-    parameter int unsigned DATA_W   = 512,
+    parameter int unsigned DATA_W = 512,
     parameter int unsigned NUM_SEGS = 32,
     parameter int unsigned NUM_RIDS = 32,
     parameter int unsigned NUM_TAGS = 64,
@@ -603,6 +603,7 @@ module bn_regs
           orig_req_id: rsp_req_id_q,
           orig_tag: rsp_tag_q,
           bridge_tag: '0,
+          no_resv: 1'b0,
           reg_data: rsp_data_q
       };
 
@@ -654,6 +655,7 @@ module bn_regs
           orig_req_id: int_cpl_mem[int_read_ptr].req_id,
           orig_tag: int_cpl_mem[int_read_ptr].tag,
           bridge_tag: '0,
+          no_resv: 1'b0,
           reg_data: int_cpl_mem[int_read_ptr].data
       };
 

@@ -98,6 +98,7 @@ module bn_rx_dec
   logic [32:0] a_bar2_end_q;
   logic a_poisoned_q;
   logic a_peer_gone_q;
+  logic a_no_resv_q;
   logic a_quarantine_q;
 
   // Second stage fires once the last beat has been counted
@@ -144,6 +145,7 @@ module bn_rx_dec
       a_bar2_end_q <= '0;
       a_poisoned_q <= 1'b0;
       a_peer_gone_q <= 1'b0;
+      a_no_resv_q <= 1'b0;
       a_quarantine_q <= 1'b0;
     end else if (start) begin
       a_hdr_q <= start_hdr;
@@ -182,6 +184,7 @@ module bn_rx_dec
 
       // Peer state at the header
       a_peer_gone_q  <= start_held || peer_down;
+      a_no_resv_q    <= start_held;
       a_quarantine_q <= peer_quarantine;
     end
   end
@@ -273,6 +276,7 @@ module bn_rx_dec
         hdr_out.meta.err_valid <= err_valid;
         hdr_out.meta.err_kind <= err_valid ? err_kind : ERR_UR;
         hdr_out.meta.reg_data <= a_reg_data_q;
+        hdr_out.meta.no_resv <= a_no_resv_q;
         out_hold_q <= a_hold_q;
       end
     end

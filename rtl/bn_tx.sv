@@ -763,6 +763,7 @@ module bn_tx
           orig_req_id: hdr_req_id(p_handoff ? p_head_hdr : np_head_hdr),
           orig_tag: hdr_req_tag(p_handoff ? p_head_hdr : np_head_hdr),
           bridge_tag: '0,
+          no_resv: 1'b0,
           reg_data: p_handoff ? p_head_data[REG_DATA_W-1:0] : '0
       };
     end
