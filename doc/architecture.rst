@@ -82,9 +82,79 @@ Units
      - Idle detection, datapath clock enables, L1 permit, wake, link-down
        containment
 
-Every unit is one module of the same name, without the instance suffix. The
+Every unit is a module of the same name, without the instance suffix. The
 units are connected through SystemVerilog interfaces, and the ports of
-``bn_top`` are flat. The file list is ``rtl/bn_top.f``.
+``bn_top`` are flat. The file list is ``rtl/bn_top.f``. bn_xlat and bn_pm are
+single modules, and the other units contain these submodules, one per file:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Unit
+     - Submodule
+     - Function
+   * - bn_rx
+     - bn_rx_dec
+     - Header decode, classification and the outcome of each TLP
+   * - bn_ord
+     - bn_ord_wr
+     - Posted and non-posted write half, admission counts, post-reset
+       quiet period
+   * - bn_ord
+     - bn_ord_wr_cpl
+     - Completion write half
+   * - bn_ord
+     - bn_ord_ido
+     - Last posted write of each requester-ID entry and the miss barrier,
+       with the pending bits
+   * - bn_ord
+     - bn_ord_gray, bn_ord_gray_sync
+     - Gray-coded count of complete TLPs, sending and receiving end
+   * - bn_ord
+     - bn_ord_hold
+     - Held-reset handshake of one crossing half
+   * - bn_ord
+     - bn_ord_rd_p, bn_ord_rd_np, bn_ord_rd_cpl
+     - Posted, non-posted and completion read halves and their egress
+       streams
+   * - bn_ord
+     - bn_ord_clr
+     - Cleared flags of waiting non-posted and completion entries
+   * - bn_ord
+     - bn_credit
+     - Transmit credit counters of the egress side
+   * - bn_npt
+     - bn_npt_tags
+     - Bridge tag table, free list, quarantine and buffer line accounting
+   * - bn_npt
+     - bn_npt_timer
+     - Completion timeout prescaler and age tick
+   * - bn_npt
+     - bn_npt_ingress
+     - Completion match against its tag and buffer write
+   * - bn_npt
+     - bn_npt_cbuf
+     - Completion buffer banks in bn_ram_1p
+   * - bn_npt
+     - bn_npt_drain
+     - Completion drain toward the requester and synthesized completions
+   * - bn_tx
+     - bn_tx_hold
+     - Holding buffer of each egress stream
+   * - bn_tx
+     - bn_tx_gen
+     - Generated UR completions and register read responses
+   * - bn_regs
+     - bn_regs_err
+     - Error counters and report queue
+   * - bn_regs
+     - bn_regs_irq
+     - MSI-X requests with coalescing
+
+The assertions of each unit are placed in a bound checker module named after
+it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_npt_chk, bn_tx_chk, bn_regs_chk and
+bn_pm_chk), which simulation compiles and synthesis never reads.
 
 Storage, clock gates and synchronizers are placed only through these
 wrappers:
@@ -143,6 +213,8 @@ clock, so a gated group never holds up its own wake-up.
 Each side's reset is released through bn_rst_sync and used synchronously. A
 reset of one side is seen by the other side as a link down of that side, and
 the halves of the crossings in the other domain enter a held reset at a TLP
-boundary. For timing, the two clocks have no paths between them except
+boundary. A held half is released only after it has seen the other half pass
+through its reset states (bn_ord_hold), so a domain whose clock has not run
+keeps the other domain's halves held. For timing, the two clocks have no paths between them except
 through bn_sync and the dual-clock arrays, and every such path should be
 constrained as asynchronous.

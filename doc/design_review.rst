@@ -7,9 +7,13 @@ who had no part in it and saw only the requirements and the plan. They worked
 concrete cases through it step by step and recomputed its budgets. Every
 finding below was shown with a failing case, and the plan was changed to fix
 it. A second review of the changed plan found the cases R-1 to R-6. The
-Bernina-NTB interface specification describes the design as fixed.
+cases L-1 and L-2 were found later, while the held reset of the crossings was
+proved and built, and the design was changed to fix them. The Bernina-NTB
+interface specification describes the design as fixed.
 
-The last column names the test or run that covers each case.
+The last column names the make target and the test or proof task that runs
+each case. Their results are kept in the Bernina-NTB test plan, and a case
+that no test reaches yet is marked as not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +23,7 @@ The last column names the test or run that covers each case.
      - Failing case
      - Severity
      - Fix
-     - Covering test or run
+     - Test or run
    * - D-1
      - Ingress goes idle and its clock enable falls. Receive ready was
        qualified by that enable, so every ready drops, the controller never
@@ -30,9 +34,8 @@ The last column names the test or run that covers each case.
      - Receive ready comes from free-running admission counters. Beats land
        in a register outside the gated groups. Every producer into a gated
        group requests its enable and holds its item until the enable is up.
-     - Top-level test with idle gaps of every length on every channel, a
-       peer scratchpad read and a read burst ending while the other side is
-       idle, clock gating on (make test-top, power test)
+     - make test-top: power, regs. Clock gating is on in every top-level
+       test. Idle gaps of every length on every channel are not yet covered
    * - D-2
      - At 10% load the ingress enable stays on for four beats plus the
        receive, translation, write and count stages and the fall delay,
@@ -42,7 +45,7 @@ The last column names the test or run that covers each case.
        register straight into the queue array, so the wide path is clocked
        about once per beat. An enable falls in the cycle after its last
        request clears.
-     - Power test at 10% load measuring every enable (make test-top)
+     - make test-top: power
    * - D-3
      - A read of A's hosts is outstanding at B, nothing is queued toward A,
        and L1 is permitted. The link still reads L0 during the L1 entry
@@ -53,9 +56,9 @@ The last column names the test or run that covers each case.
      - L1 permit also requires that no read of the side's hosts is
        outstanding on the other side. Wake is a level, asserted while work is
        pending toward a side whose link is in L1, and held until L0.
-     - Top-level test with a completion and a doorbell arriving at every
-       offset of the controller model's L1 entry handshake (make test-top,
-       power test)
+     - make test-top: power (write and doorbell toward a side in L1),
+       l1_reads. Arrival at every offset of the L1 entry handshake is not
+       yet covered
    * - D-4
      - Waiting requests and completions compare a snapshot of the posted
        sequence number with a finite sent count. A read that waits 675
@@ -67,10 +70,8 @@ The last column names the test or run that covers each case.
        entry has a cleared flag, set by parallel compares with every
        departing posted TLP. Requester-ID entries have pending bits cleared
        the same way.
-     - Murphi model of egress selection with posted traffic overtaking a
-       waiting read by more than the queue capacity (make model). Top-level
-       test with all tags busy while a long write burst passes waiting
-       reads, with and without IDO (make test-top)
+     - make model (bn_ord_sel). make formal: bn_ord one_clock. make
+       test-top: tags_busy
    * - D-5
      - Software moves a requester-ID table entry while writes of that
        requester are queued. An IDO completion reads the stale entry, or
@@ -79,8 +80,7 @@ The last column names the test or run that covers each case.
      - Any requester-ID table write marks every entry pending at the last
        posted TLP written and sets a miss barrier that a missing ID must
        wait for.
-     - Top-level test of a table rewrite with IDO completions and queued
-       writes from the moved requester (make test-top)
+     - make model (bn_ord_sel). make test-top: rid_rewrite
    * - D-6
      - A host writes a segment base and then writes through that segment.
        The register commits at the end of the header pipeline, after the
@@ -90,8 +90,7 @@ The last column names the test or run that covers each case.
      - Data corruption
      - A BAR0 write to a register that admission or translation reads holds
        every receive ready low until it has taken effect.
-     - Top-level test of table, limit and enable writes followed back to
-       back by traffic that uses them (make test-top)
+     - make test-top: cfg_b2b
    * - D-7
      - A 2-byte read gets a completion with Byte Count 2 and Length 1 DW. A
        rule that ends the read when the byte count equals the completion's
@@ -101,8 +100,7 @@ The last column names the test or run that covers each case.
      - The expected byte count is computed at issue from Length and both
        byte enables. A completion ends the read when it brings that count to
        zero.
-     - Tests of 1, 2 and 3-byte reads, zero-length reads and partial last
-       dwords, split and unsplit (make test-npt, make test-top)
+     - make test-npt: small_reads. make test-top: reads
    * - D-8
      - A reset of side A holds the read half of the A-to-B crossing while
        B's transmit port is two beats into a four-beat write, so the port
@@ -114,9 +112,7 @@ The last column names the test or run that covers each case.
        beats until a start of TLP. While the other half is held, posted
        requests toward it are dropped and counted and non-posted ones get
        UR at ingress. Local BAR0 traffic is served.
-     - Top-level test of a reset of each side in mid-traffic, with
-       multi-beat TLPs in flight both ways and an access in the first cycle
-       after each reset (make test-top)
+     - make test-top: reset_mid. make formal: bn_ord two_clock
    * - D-9
      - Side A is reset alone with its link up while a 512-byte read from B
        is outstanding on A's link. The restarted free list issues tag 0 to a
@@ -128,9 +124,8 @@ The last column names the test or run that covers each case.
        reset every tag starts quarantined and reads toward that link get UR
        until it ends. Each completion is checked against its tag's remaining
        bytes and reserved lines and dropped as unexpected if it does not fit.
-     - Completion-path tests of a late completion after a timeout at 8
-       tags, a reset with the link up and completions still owed, and an
-       oversized completion (make test-npt)
+     - make test-npt: late_after_timeout, reset_owed, unexpected. make
+       test-top: cpl_timeout
    * - D-10
      - A UR or CA completion, a timeout or a link-down flush stores no data,
        and an unaligned read answered by one completion stores 8 of its 9
@@ -141,9 +136,8 @@ The last column names the test or run that covers each case.
        the lines reserved but never written. Free, reserved-unwritten and
        stored lines add up to the buffer size in every cycle, as an
        assertion.
-     - Line-count assertion in the completion-path checker, and a test of
-       many failed and unaligned reads followed by a read burst (make
-       test-npt)
+     - Line-count assertion in the bn_npt checker, on in every test.
+       make test-npt: leak_then_burst. make test-top: read_leak
    * - D-11
      - A posted queue sized as round trip plus one TLP holds 8 beats, but the
        reservation loop takes 21 to 23 cycles, so only two writes are in
@@ -154,8 +148,7 @@ The last column names the test or run that covers each case.
      - Posted data holds MPS/64 + 8 beats and at least 4 headers, and space
        returns per beat. The completion queue holds at least 12 beats and 6
        headers. Deeper storage is capped by the read-side backlog.
-     - Throughput and latency tests with the clocks 0.5% apart and transmit
-       backpressure (make test-top, posted and read performance tests)
+     - make test-top: perf, read_perf
    * - D-12
      - The link-down drain bound counted one beat per cycle, but synthesized
        completions leave at the requester side's rate, and not at all while
@@ -165,9 +158,8 @@ The last column names the test or run that covers each case.
        side is bounded in its own cycles. Delivery of owed completions is
        bounded in the requester side's cycles that have ready, credits and
        L0.
-     - Formal proof of both bounds under stated fairness assumptions (make
-       formal), and a top-level link-down test measuring both (make
-       test-top)
+     - make formal: bn_ord contain, bn_npt contain. make test-top:
+       link_down
    * - R-1
      - A read is outstanding when its requester's side goes down or is
        reset. Its completion comes late, after the tag was freed and the
@@ -177,9 +169,8 @@ The last column names the test or run that covers each case.
      - When the requester's side goes down or is reset, every read of that
        side becomes orphaned. Its completions are discarded however late
        they come, and the tag is freed or quarantined as after a timeout.
-     - Completion-path test of completions arriving before, during and long
-       after the requester side's link-down and reset (make test-npt), and
-       the top-level link-down and reset tests (make test-top)
+     - make test-npt: requester_down. make test-top: split_down. make
+       model (bn_msgs)
    * - R-2
      - Side A is reset while posted writes from B are in the crossing. The
        published and released counts, cleared by the reset, could reach the
@@ -189,9 +180,7 @@ The last column names the test or run that covers each case.
      - The crossing counts are frozen at the reset, and cleared only after
        the other half acknowledges that it has stopped, so a count never
        arrives ahead of the reset request.
-     - Two-clock formal proof of the crossing that no TLP is lost or
-       duplicated, with resets (make formal), and the top-level reset test
-       checking that no write arrives twice (make test-top)
+     - make formal: bn_ord two_clock. make test-top: reset_mid
    * - R-3
      - Hosts on both sides read the other side's scratchpads at once. Each
        register file waits to send its answer through a completion queue
@@ -200,9 +189,7 @@ The last column names the test or run that covers each case.
      - Hang
      - An internal read is selected only after it has reserved a response
        slot in the register file of the side it reads.
-     - Top-level test of back-to-back peer register reads from both sides
-       at once with the completion queues full (make test-top, register
-       test)
+     - make test-top: peer_reads_full, regs
    * - R-4
      - A link-down flush frees every outstanding tag at once. A tag whose
        UR completion is still owed returns to the free list, is reissued,
@@ -212,20 +199,18 @@ The last column names the test or run that covers each case.
      - An owed tag stays out of the free list until its synthesized
        completion has entered the completion queue, and is then quarantined
        as after a timeout.
-     - Formal proof that every tag is freed exactly once (make formal), and
-       a completion-path test of a flush with every tag owed and the
-       completion queue full (make test-npt)
+     - make formal: bn_npt tags. make test-npt: link_down
    * - R-5
      - A read or a completion waits at the shared transmit port for its own
        channel's ready or credits, and every posted write behind it waits
        too, which breaks the rule that posted writes are never blocked.
      - Hang
      - The queues feed the transmit unit as separate posted, non-posted and
-       completion streams. A TLP is presented only on a channel whose ready
-       is high, and a first beat not yet taken may be withdrawn.
-     - Top-level test with the non-posted and completion readies or credits
-       held low while posted writes flow, and the transmit checker's
-       assertions (make test-top)
+       completion streams. A first beat is presented only on a channel
+       whose ready was high in the cycle before, and a first beat not yet
+       taken may be withdrawn.
+     - make formal: bn_ord one_clock. make test-top: tags_busy, and the
+       bn_tx checker's assertions in every test
    * - R-6
      - Software clears bus master enable on one side while writes toward it
        are queued, and the bridge still sends them upstream, which that
@@ -234,5 +219,28 @@ The last column names the test or run that covers each case.
      - Forwarded posted writes toward a side whose bus master enable is clear
        are dropped and counted at egress, and reads toward it get UR.
        Internal operations and completions continue.
-     - Top-level test clearing bus master enable under traffic in each
-       direction (make test-top)
+     - make test-top: bme_clear
+   * - L-1
+     - Side B's clock has not run since power-up, so B's write half of the
+       B-to-A crossing still holds its power-up state, which may read as
+       ready with a nonzero published count. A's read half, out of reset,
+       sees that state, leaves its held reset and sends TLPs that were
+       never written on A's link.
+     - Data corruption
+     - A half leaves its held state only after it has seen the other half
+       pass through its reset states, and the crossing counts are cleared
+       in reset. A side whose clock is stopped counts as in reset.
+     - make formal: bn_ord stopped_clock. A top-level test with one clock
+       stopped through reset is not yet covered
+   * - L-2
+     - A write is taken at A in the last cycle that the A-to-B crossing is
+       held, so it reserves nothing and is dropped. Its header is still in
+       the receive and translation stages when the hold ends, and the write
+       half takes it as the header of the first write admitted after the
+       release, whose data then leaves under the wrong header.
+     - Data corruption
+     - The header of a TLP taken while the crossing is held carries a
+       no-reservation mark, and the write half ignores it. The write half
+       also reports no room for QUIET_CYCLES cycles after the release, so
+       those headers drain before the next admission.
+     - make test-top: reset_mid

@@ -32,7 +32,8 @@ requester with its requester ID and tag restored.
 Parameters
 ==========
 
-All parameters are set on ``bn_top``. The sizes in the last table are fixed.
+All parameters in the first table are set on ``bn_top``. The sizes in the
+last table are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,11 @@ All parameters are set on ``bn_top``. The sizes in the last table are fixed.
      - 4096 / DATA_W + 8
      - at least 12 at 512 bits
      - Completion data beats per direction
+   * - CPL_TIMEOUT_RESET
+     - 0x089544
+     - 1 to 2^24 - 1
+     - Reset value of CPL_TIMEOUT, which also times the post-reset quarantine
+       of the tags
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +114,24 @@ All parameters are set on ``bn_top``. The sizes in the last table are fixed.
    * - Peer read response slots
      - 2
      - Per side, for reads of this side's registers by the other side
+
+One parameter of ``bn_ord`` is not brought out to ``bn_top``, which leaves it
+at its default.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - QUIET_CYCLES
+     - 2 x 4096 / DATA_W + 16 (32 at 512 bits)
+     - Cycles after a reset or a held reset in which the write half of a
+       crossing reports no room (Reset of one side). The default covers the
+       largest payload arriving at half the beat rate plus the receive and
+       translation stages. The proofs set it to 2 so that traffic starts
+       within their depth
 
 Ports
 =====
@@ -296,13 +320,16 @@ Transmit port
 -------------
 
 The bridge raises at most one valid per cycle. It raises a valid for a first
-beat only on a channel whose ready is high in that cycle or was high in the
-cycle before, only while ``x_link_state`` is L0, and only when the transmit
-credits for the whole TLP are available. It may withdraw a first beat that has
-not been taken (valid falls, and another channel's TLP may be presented
-instead). Every other beat, once presented, stays on the bus unchanged until
-it is taken. Once a first beat is taken, no other channel's valid rises until
-the last beat of that TLP is taken. Valid may be low between beats.
+beat only on a channel whose ready was high in the cycle before, only while
+``x_link_state`` is L0, and only when the transmit credits for the whole TLP
+are available. It may withdraw a first beat that has not been taken (valid
+falls, and another channel's TLP may be presented instead). Every other beat,
+once presented, stays on the bus unchanged until it is taken. Once a first
+beat is taken, no other channel's valid rises until the last beat of that TLP
+is taken. Valid may be low between beats.
+
+The first beat of the next TLP can be presented in the cycle after the last
+beat of the current one, so single-beat TLPs can leave every cycle.
 
 A TLP whose first beat was taken is finished in L0 and in L1. When
 ``x_link_state`` becomes down, the bridge drops the TLP it is presenting at
@@ -496,8 +523,11 @@ received the TLP.
      - Internal read of the other side's registers
      - None
 
-EP on a read is ignored. A poisoned completion is forwarded with EP set and
-raises no error. A UR completion is sent on this side's transmit port from a
+A poisoned write that is forwarded leaves translated, with EP set. Its error
+report still carries the header as received, because the translation stage
+follows the forwarded header one cycle later with a log-only copy of the
+received header, which only the register file uses. EP on a read is ignored.
+A poisoned completion is forwarded with EP set and raises no error. A UR completion is sent on this side's transmit port from a
 generated-completion slot reserved at admission.
 
 Window arithmetic
@@ -529,10 +559,11 @@ window check.
 
 Software must keep S at 4 KB or more, so BAR4_LOG2 must be at least 12 +
 log2(NUM_SEGS), and BAR2_LOG2 at least 12. Other values are not supported.
-Because a segment is a multiple of 4 KB, a BAR4 request can run past its
-segment only by crossing 4 KB, which is malformed first. BAR2 requests run
-past the window when they reach BAR2_LIMIT, and the reset value of 0 makes
-every BAR2 request unsupported.
+Segments are then at least 4 KB and aligned to their size, so a BAR4 request
+that runs past the end of its segment always crosses a 4 KB boundary. It is
+reported as malformed (row 1) and never reaches the end check of row 2. A
+BAR2 request runs past the window when it reaches BAR2_LIMIT, and the reset
+value of 0 makes every BAR2 request unsupported.
 
 Translation bases are 4 KB aligned, so address bits 11:0, byte enables and
 payload lane positions never change. When the translated address is at or
@@ -698,7 +729,7 @@ Register map
    * - 0x020
      - CPL_TIMEOUT
      - RW
-     - 0x00089544
+     - CPL_TIMEOUT_RESET
      - [23:0] clock cycles per completion age tick
    * - 0x024
      - L1_HYST
@@ -896,8 +927,9 @@ Register fields
      - VALID
      - Entry valid
 
-The reset value of CPL_TIMEOUT (562,500 cycles per tick) gives a completion
-timeout of 10 ms at 450 MHz. A CPL_TIMEOUT of 0 is not supported.
+The reset value of CPL_TIMEOUT is the parameter CPL_TIMEOUT_RESET. Its
+default of 0x089544 (562,500 cycles per tick) gives a completion timeout of
+10 ms at 450 MHz. A CPL_TIMEOUT of 0 is not supported.
 
 Peer operations
 ===============
@@ -1002,20 +1034,41 @@ egress.
    * - Posted and completion
      - Always may pass non-posted requests
 
-Each non-posted and completion entry takes a snapshot of the posted sequence
-number when it is written, and carries a cleared flag. The flag is set on
-arrival if every posted TLP up to the snapshot has been sent, and otherwise
-by a compare against each departing posted TLP. Selection tests only the
-flag, so an entry that waits without bound for a tag, buffer space or
-credits never compares a sequence number that has wrapped.
+Posted TLPs carry a sequence number of log2(P_HDR_DEPTH) + 2 bits. Each
+non-posted and completion entry takes a snapshot when it is written, which
+is the last posted TLP written for a plain entry and the last posted TLP of
+its requester for an IDO entry. It also records the posted count at that
+time, and carries a cleared flag. The flag is set when the entry becomes
+visible in y's domain if every posted TLP up to the snapshot has been sent,
+and otherwise by the compare against each departing posted TLP. The arrival
+compare counts a posted TLP sent in the same cycle, because the departing
+compare covers only entries that were already visible. It measures the
+snapshot from the recorded count, so a snapshot taken from an old requester
+entry is never misread after a wrap. Selection tests only the registered
+flag. A flag set in one cycle allows selection in the next, and an entry
+that waits without bound for a tag, buffer space or credits never compares
+a sequence number that has wrapped.
 
 The posted TLPs of one requester ID are found through the requester-ID table.
-Every requester ID that misses the table shares one more entry, so an IDO
-request or completion that misses waits for every earlier posted TLP from a
-missing requester. Any write to the requester-ID table sets every entry, and
-the shared entry, to the last posted TLP taken before it, so an IDO request
-or completion after the write waits for every posted TLP before the write.
+The write half keeps, for each table entry, a pending bit and the sequence
+number of the last posted TLP of that requester. Every requester ID that
+misses the table shares one more entry, the miss barrier. A posted TLP that
+misses the table moves the miss barrier to itself, as a hit moves its own
+entry, so an IDO request or completion that misses waits for every earlier
+posted TLP from a missing requester. This holds with CTRL.RID_CHECK_EN clear
+as well. Any write to the requester-ID table sets every entry, and the miss
+barrier, to the last posted TLP taken before it, so an IDO request or
+completion after the write waits for every posted TLP before the write.
 Attributes are used as received, before the egress rewrite.
+
+Pending bits and the miss barrier are cleared from the count of posted TLPs
+sent at y's transmit port, which crosses back to x's domain. The count of
+posted TLPs read out of the queue is not used, because a TLP read into the
+transmit unit may still be waiting there. The write half steps its own copy
+of the sent count by at most one per cycle toward the value that arrives,
+and clears every entry whose sequence number equals the stepped value. A
+modular compare would misread a lag of more than half the sequence space.
+When an entry is set and cleared in one cycle, the set wins.
 
 Whether a completion waits for a posted TLP that arrived at x's receive port
 after the completion itself is free, because the order is fixed only when
@@ -1023,6 +1076,50 @@ the completion enters the completion queue. Completions of one request stay
 in order. The order between completions for reads on the link and completions
 for peer register reads, which enter the same queue from two producers, is
 free.
+
+Model checking
+--------------
+
+The ordering rules are checked in two Murphi models. ``make model`` runs
+both with rumur, outside CI, and fails when a clean run finds an error or
+runs past 300 seconds. It also runs the second
+model once with each of its four fixes turned off (the arrival compare that
+counts a posted TLP sent in the same cycle, the miss barrier moved by a
+missing posted TLP, clearing from the sent count, and clearing by equality),
+and fails if that run no longer finds its counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 30 28
+
+   * - Model
+     - Size
+     - Checks
+     - Leaves out
+   * - bn_msgs
+     - One direction of reads, 2 requester IDs and 2 host tags at x, 2
+       queue entries each way, 2 bridge tags, 2 TLPs and one header credit
+       each way on y's link, each link down once per round
+     - Unexpected completions at the tag table and at the requester,
+       byte counts, read data against earlier writes, non-RO completions
+       against posted TLPs, tag ownership, credits, and that every round
+       drains
+     - Reads in the other direction, internal operations, buffer lines
+       (a tag stands for its space), crossing timing. Quarantine is assumed
+       to end only when nothing for the tag is left on the link
+   * - bn_ord_sel
+     - Cycle by cycle, 2 posted TLPs with 3-bit sequence numbers, up to 2
+       posted TLPs held in the transmit unit, a sent count seen up to 2
+       sends late, one waiting entry, 2 requester IDs and 2 table entries
+     - Posted order, every waiting-entry rule above (plain, RO, IDO, table
+       writes at any cycle), that an uncleared entry always waits for an
+       unsent posted TLP, and that every queue can drain
+     - Two entries becoming visible in one cycle, containment and bus
+       master enable drops, internal read slots, credit arithmetic, payload
+       beats
+
+At these sizes bn_msgs finishes without error in 159,096 states and
+bn_ord_sel in 351,060 states, about two minutes on eight threads.
 
 Non-posted path
 ===============
@@ -1075,10 +1172,13 @@ ticks, so between 7 and 8 tick intervals after issue. The bridge then
 synthesizes a Completer Abort completion toward x and raises ERR_CPL_TIMEOUT
 at y. A timed-out tag stays quarantined for 8 more ticks before it returns
 to the free list, so a late completion from a slow completer meets a
-quarantined tag and is dropped as unexpected.
+quarantined tag and is dropped as unexpected. The bridge relies on time
+here. A completer that answers more than two timeout intervals after the
+request can meet a reused tag, so you must not use the bridge with one.
 
 After a reset of y, every tag of direction xy starts quarantined for 8 ticks
-at the reset value of CPL_TIMEOUT. During that time forwarded reads from x
+of CPL_TIMEOUT_RESET cycles, whatever software writes to CPL_TIMEOUT in the
+meantime. During that time forwarded reads from x
 toward y are answered with UR at x's ingress (Classification, row 3).
 
 Synthesized completions toward the requester leave one per cycle. For one
@@ -1091,8 +1191,12 @@ Orphaned reads
 When x's link goes down or x's logic is reset, every tag in use in direction
 xy becomes orphaned. Its completions, received or synthesized, are
 discarded however late they come, and the tag is freed by the completion that
-ends it, or is quarantined as after a timeout if none does. Non-posted
-requests from x still queued toward y are discarded without a completion.
+ends it, or is quarantined as after a timeout if none does. A tag that a
+link-down flush of y left owed a UR completion is orphaned as well. Its owed
+completion is discarded and the tag is then quarantined, so x never receives
+a completion for a read it has forgotten. Non-posted requests from x still queued toward y are
+discarded without a completion when they reach the head of their queue.
+Posted TLPs from x already queued toward y are still delivered.
 Discarded completions of orphaned tags raise no error, but the timeout of an
 orphaned tag raises ERR_CPL_TIMEOUT at y as usual.
 
@@ -1212,13 +1316,37 @@ Side y treats a reset of x like a link down of x, with these differences:
 * Reads of x's hosts outstanding on y's link become orphaned (see Orphaned
   reads).
 
-The held halves leave reset once both halves are out of reset, through a
-handshake between the domains. Until the handshake ends, at most 16 cycles of
-each clock after x's internal reset is released, each side still treats the
-other as unavailable. Local BAR0 accesses at x are served from the first
-cycle its readies are high. If the reset hit with x's link up, reads from y
-toward x's link also get UR until the post-reset quarantine of that
-direction ends.
+The held halves leave reset through a handshake between the domains. A half
+leaves its held state only after it has seen the other half pass through its
+reset states, so a value that the other domain holds from before its reset,
+or from before its clock first ran, never releases it. A side whose clock is
+stopped therefore counts as in reset. This covers power-up, when one clock
+can start later than the other, and a controller that stops ``x_clk`` while
+it holds ``x_rst_n`` low. The halves in y's domain stay held until ``x_clk``
+runs and x's halves have completed the handshake.
+
+The read half in y's domain enters its held state only at a TLP boundary, once
+it has handed the TLP from x that it had started to y's transmit unit, and
+that TLP drains only as fast as y's port takes it. The handshake ends within
+16 cycles of each clock after the later of two events: the release of x's
+internal reset, and the last beat of that TLP taken at y's transmit port. The
+TLP has at most 4096 / DATA_W beats (8 at the default width), and each of them
+waits for y's controller to assert that channel's ready, so the handshake
+takes as long as y's controller holds the ready low. Until the handshake ends,
+each side treats the other as unavailable. Local BAR0 accesses at x are served
+from the first cycle its readies are high.
+
+After the handshake, the write half of each crossing reports no room for
+QUIET_CYCLES cycles of its own clock (32 at the default width), so the P and
+NP readies of both sides stay low for that time. A TLP taken while the
+crossing was held, even in its last held cycle, reserved nothing, and its
+header carries a no-reservation mark through the receive and translation
+stages. The write half ignores headers with that mark, and the quiet period
+lets them drain before the first new admission, so a dropped TLP's header is
+never taken as the header of a later TLP.
+
+If the reset hit with x's link up, reads from y toward x's link also get UR
+until the post-reset quarantine of that direction ends.
 
 Requests that meet
 ==================
@@ -1280,3 +1408,12 @@ Requests that meet
        response slot at the other side
    * - A reset of x while y's transmit port is in the middle of a TLP from x
      - The TLP is finished, then the crossing is held
+   * - A TLP taken at y in the last cycle that the crossing toward x is
+       held, and the first TLP taken at y after the handshake
+     - The first is handled as toward an unavailable side (Classification,
+       row 3), and its header is ignored by the crossing. The second is queued with its own
+       header after the quiet period
+   * - A posted TLP taken at x and an IDO request or completion of the same
+       requester ID taken after it, while the posted TLP waits in y's
+       transmit unit
+     - The IDO entry waits until the posted TLP is sent
