@@ -260,8 +260,9 @@ module bn_npt_ingress
   assign update_lines = late_orphan ? s2_lines_left_q : s2_lines_left_q - s2_lines_q;
   assign update_hdrs = late_orphan ? s2_hdrs_left_q : s2_hdrs_left_q - HDR_CNT_W'(1);
 
-  // Report every completion that is not stored, once per TLP
-  assign unexp_valid = s2_valid_q && s2_sop_q && !s2_store;
+  // Report every completion that is not stored, once per TLP. A completion that
+  // fits an orphaned tag is discarded silently, because its requester is gone.
+  assign unexp_valid = s2_valid_q && s2_sop_q && !s2_store && !(s2_accept && late_orphan);
   assign unexp_hdr = s2_hdr_q;
 
   // Store the original requester ID and tag in the completion header

@@ -598,7 +598,8 @@ module tb_npt
     if (!fits) outcome = OUT_DROP;
     else if (read.orphan) outcome = OUT_DISCARD;
     else outcome = OUT_STORE;
-    if (outcome != OUT_STORE) expect_unexp++;
+    // A completion of an orphaned read is discarded without a report
+    if (outcome == OUT_DROP) expect_unexp++;
     if (outcome == OUT_STORE) begin
       exp = synth_expect(status, byte_count, first, read);
       exp.synth = 1'b0;
