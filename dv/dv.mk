@@ -3,45 +3,54 @@
 DV_BUILD := $(BUILD)/dv
 DV_JOBS ?= $(shell nproc)
 DV_LIMIT_US ?= 1500
+DV_KNOWN := dv/tests/known_issues.txt
 
 DV_TB_FILES := dv/tb/bn_tb_side_if.sv dv/tb/bn_tb_pkg.sv
 DV_TB_DEPS := $(DV_TB_FILES) $(wildcard dv/tb/*.svh dv/tests/*.svh) dv/tb/bn_tb_top.sv
-DV_CHK_FILES = $(wildcard rtl/bn_*_chk.sv)
-DV_VERILATOR := verilator -j 4 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
+DV_CHK_FILES = $(wildcard rtl/bn_*_chk.sv) dv/chk/bn_ord_prop_chk.sv dv/chk/bn_npt_prop_chk.sv
+DV_VERILATOR := verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
   -Wno-lint -Wno-style -O2 -MAKEFLAGS OPT_FAST=-O2 --x-assign unique --x-initial unique -y rtl \
   -Irtl -Idv/tb -Idv/tests
 
-# Parameter sets, each a separate build
-DV_CONFIGS := default segs4 segs64 rids8 rids64
-DV_PARAMS_default :=
-DV_PARAMS_segs4 := -GNUM_SEGS=4
-DV_PARAMS_segs64 := -GNUM_SEGS=64
-DV_PARAMS_rids8 := -GNUM_RIDS=8
-DV_PARAMS_rids64 := -GNUM_RIDS=64
+# Parameter sets, each a separate build. The small and large builds sweep the
+# tag, segment and requester-ID counts together. Every build but plain shortens
+# the completion timeout, because the post-reset read quarantine lasts 8 ticks
+# of it (10 ms at the reset value). The plain build keeps every default to
+# check that value, and its sweep skips the quarantine, so its reads end in UR.
+DV_FAST_TIMEOUT := -GCPL_TIMEOUT_RESET=64
+DV_CONFIGS := default small large plain
+DV_PARAMS_default := $(DV_FAST_TIMEOUT)
+DV_PARAMS_small := -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8 $(DV_FAST_TIMEOUT)
+DV_PARAMS_large := -GNUM_TAGS=128 -GNUM_SEGS=64 -GNUM_RIDS=64 $(DV_FAST_TIMEOUT)
+DV_PARAMS_plain :=
 
-# Simulations of each build as name:seed:tests, tests joined by +. Tests that
-# need forwarded reads share one simulation, because every run first waits out
-# the read quarantine that follows reset.
+# Simulations of each build as name:seed:tests, tests joined by +
 DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:power \
   regs:24:regs reset_mid:18:reset_mid credits:27:credits \
-  reads:20:xlat_vectors+window_end+rid_miss+poison+cfg_b2b+reads+read_perf+tags_busy+rid_rewrite+l1_reads+link_down
+  xlat:20:xlat_vectors+window_end+rid_miss cfg:20:poison+cfg_b2b reads:20:reads+rid_rewrite \
+  read_perf:20:read_perf tags_busy:20:tags_busy link:20:l1_reads+link_down \
+  arrival:41:np_arrival ido:42:ido_held+ido_fill ido_fast:43:ido_fill \
+  down:44:split_down+down_owed timeout:45:cpl_timeout+read_leak \
+  peer:46:peer_reads_full+bme_clear+msix l1:48:l1_doorbell gaps:49:idle_gaps
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
-DV_RUNS_segs4 := $(DV_RUNS_SWEEP)
-DV_RUNS_segs64 := $(DV_RUNS_SWEEP)
-DV_RUNS_rids8 := $(DV_RUNS_SWEEP)
-DV_RUNS_rids64 := $(DV_RUNS_SWEEP)
+DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads
+DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads
+DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 
-# The throughput tests run with the clocks 0.5% apart. The sweeps skip the
-# read quarantine, so their reads are expected to end in UR.
+# The throughput and read tests run with the clocks 0.5% apart
+DV_SKEW_AB := +A_PERIOD_NS=2.233 +B_PERIOD_NS=2.222
 DV_ARGS_perf := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233
-DV_ARGS_reads := +A_PERIOD_NS=2.233 +B_PERIOD_NS=2.222
-DV_ARGS_sweep := +NO_READ_WAIT
-
-# Simulated time limits in microseconds, past which a run fails
-DV_LIMIT_reads := 14000
+DV_ARGS_xlat := $(DV_SKEW_AB)
+DV_ARGS_cfg := $(DV_SKEW_AB)
+DV_ARGS_reads := $(DV_SKEW_AB)
+DV_ARGS_read_perf := $(DV_SKEW_AB)
+DV_ARGS_tags_busy := $(DV_SKEW_AB)
+DV_ARGS_link := $(DV_SKEW_AB)
+DV_ARGS_ido_fast := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.222
+DV_ARGS_plain_sweep := +NO_READ_WAIT
+DV_ARGS_plain_timeout_reset := +NO_READ_WAIT
 
 dv_word = $(word $(2),$(subst :, ,$(1)))
-dv_comma := ,
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \
   $(foreach c,$(DV_CONFIGS),$(foreach r,$(DV_RUNS_$(c)),$(DV_BUILD)/$(c)/$(call dv_word,$(r),1).result))
@@ -53,12 +62,8 @@ test-top:
 	@rm -f $(DV_RESULTS)
 	@echo "test-top: $(words $(DV_RESULTS)) simulations in $(words $(DV_CONFIGS)) builds, $(DV_JOBS) jobs"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(DV_JOBS) dv-results
-	@passed=$$(cat $(DV_RESULTS) | grep -c '^PASSED'); \
-	  failed=$$(cat $(DV_RESULTS) | grep -c '^FAILED'); \
-	  grep -h '^FAILED' $(DV_RESULTS) || true; \
-	  grep -h '^MEASURE' $(DV_BUILD)/*/*.log 2>/dev/null | sort || true; \
-	  echo "$$passed passed, $$failed failed"; \
-	  test $$failed -eq 0
+	@grep -h '^MEASURE' $(DV_BUILD)/*/*.log 2>/dev/null | sort || true
+	@dv/tests/summary.sh $(DV_KNOWN) $(DV_RESULTS)
 
 dv-results: $(DV_RESULTS)
 
@@ -71,7 +76,8 @@ $(DV_BUILD)/ref/Vbn_tb_ref_check: $(DV_TB_DEPS) dv/tb/bn_tb_ref_check.sv dv/test
 
 $(DV_BUILD)/ref/ref_xlat.result: $(DV_BUILD)/ref/Vbn_tb_ref_check
 	@if [ -x $< ] && $< > $(@D)/ref_xlat.log 2>&1 && grep -q '^PASSED ref_xlat' $(@D)/ref_xlat.log; \
-	  then echo "PASSED ref_xlat" | tee $@; else echo "FAILED ref_xlat ($(@D)/ref_xlat.log)" | tee $@; fi
+	  then echo "PASSED ref ref_xlat" | tee $@; \
+	  else echo "BROKEN ref ref_xlat ($(@D)/ref_xlat.log)" | tee $@; fi
 
 # One Verilator build per parameter set
 define DV_BUILD_RULE
@@ -84,20 +90,15 @@ $(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES)
 	  || echo "build $(1) failed, see $$(@D)/build.log"
 endef
 
-# One simulation per run, and a test without its own PASSED line has failed
+# One simulation per run
 define DV_RUN_RULE
 $(DV_BUILD)/$(1)/$(2).result: $(DV_BUILD)/$(1)/Vbn_tb_top
 	@echo "run $(1) $(2) seed $(3): $(subst +, ,$(4))"
-	@rm -f $$@
-	@if [ -x $$< ]; then (cd $(DV_BUILD)/$(1) && stdbuf -oL ./Vbn_tb_top \
-	  +TEST=$(subst +,$(dv_comma),$(4)) +SEED=$(3) +LIMIT_US=$(or $(DV_LIMIT_$(2)),$(DV_LIMIT_US)) \
-	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex $(DV_ARGS_$(2)) > $(2).log 2>&1); fi; \
-	for t in $(subst +, ,$(4)); do \
-	  if grep -q "^PASSED $$$$t$$$$" $(DV_BUILD)/$(1)/$(2).log 2>/dev/null; \
-	  then echo "PASSED $(1) $$$$t" | tee -a $$@; \
-	  else echo "FAILED $(1) $$$$t ($(DV_BUILD)/$(1)/$(2).log)" | tee -a $$@; fi; \
-	done
+	@dv/tests/run_sim.sh $(DV_BUILD)/$(1) $(1) $(2) $(3) $(subst +,$(dv_comma),$(4)) \
+	  $(or $(DV_LIMIT_$(2)),$(DV_LIMIT_US)) +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex \
+	  $(DV_ARGS_$(2)) $(DV_ARGS_$(1)_$(2))
 endef
 
+dv_comma := ,
 $(foreach c,$(DV_CONFIGS),$(eval $(call DV_BUILD_RULE,$(c))))
 $(foreach c,$(DV_CONFIGS),$(foreach r,$(DV_RUNS_$(c)),$(eval $(call DV_RUN_RULE,$(c),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3)))))

@@ -36,6 +36,7 @@ class bn_ctrl_model #(
   int unsigned rx_gap_max;
   int unsigned rx_taken;
   int unsigned rx_passed;
+  int unsigned rx_first[3];
   bn_tlp rx_cur;
   int unsigned rx_beat;
   bit rx_presenting;
@@ -51,6 +52,7 @@ class bn_ctrl_model #(
   int unsigned tx_stall_cycles;
   int unsigned tx_last_cycle;
   int unsigned tx_cut;
+  int unsigned tx_first[3];
 
   // Transmit credits
   int unsigned cred_adv[CRED_KINDS];
@@ -99,6 +101,8 @@ class bn_ctrl_model #(
     tx_stall_cycles = 0;
     tx_last_cycle = 0;
     tx_cut = 0;
+    rx_first = '{0, 0, 0};
+    tx_first = '{0, 0, 0};
     cred_adv = '{64, 1024, 64, 64, 127, 2047};
     cred_inf = '{0, 0, 0, 0, 1, 1};
     cred_delay = 20;
@@ -177,19 +181,10 @@ class bn_ctrl_model #(
     return rx_queue.size() == 0 && !rx_presenting;
   endfunction
 
-  // A paused model keeps its outputs and costs no time per cycle
-  bit   paused  = 1'b0;
-
-  // The environment triggers the event, which lint does not see
-  /* verilator lint_off UNDRIVEN */
-  event resume;
-  /* verilator lint_on UNDRIVEN */
-
   task run();
     fork
       forever begin
         @(posedge vif.clk);
-        if (paused) @(resume);
         cycle++;
         rx_step();
         tx_step();
@@ -235,6 +230,9 @@ class bn_ctrl_model #(
     // Retire a transferred beat
     if (rx_presenting && rx_ready_of(rx_cur.cls())) begin
       if (rx_beat == 0) begin
+        bn_class_e taken_cls;
+        taken_cls = rx_cur.cls();
+        rx_first[int'(taken_cls)] += 1;
         rx_cur.t_enter = $realtime;
         rx_cur.enter_cycle = cycle;
         if (peer != null) rx_cur.enter_stall = peer.tx_stall_cycles;
@@ -255,19 +253,24 @@ class bn_ctrl_model #(
         rx_cur = rx_queue.pop_front();
         rx_beat = 0;
         rx_presenting = 1'b1;
+      end
+    end
 
-        // Let a forwarded write pass a request or completion that cannot enter
-        if (rx_cur.cls() != CLS_P && !rx_ready_of(rx_cur.cls()) && vif.rx_p_ready) begin
-          foreach (rx_queue[i]) begin
-            if (rx_queue[i].cls() == CLS_P && rx_queue[i].bar != BAR_0
-                && rx_queue[i].t_release <= $realtime) begin
-              rx_queue.push_front(rx_cur);
-              rx_cur = rx_queue[i+1];
-              rx_queue.delete(i + 1);
-              rx_passed++;
-              break;
-            end
-          end
+    // Let a forwarded write pass a request or completion that cannot enter, and
+    // a completion pass a request, as the controller's separate queues allow.
+    // This is also done for a first beat already presented, because the ready
+    // of its channel can fall after it was chosen.
+    if (rx_presenting && rx_beat == 0 && rx_cur.cls() != CLS_P && !rx_ready_of(rx_cur.cls())) begin
+      foreach (rx_queue[i]) begin
+        if (rx_queue[i].t_release <= $realtime && rx_ready_of(
+                rx_queue[i].cls()
+            ) && ((rx_queue[i].cls() == CLS_P && rx_queue[i].bar != BAR_0) ||
+                  (rx_queue[i].cls() == CLS_CPL && rx_cur.cls() == CLS_NP))) begin
+          rx_queue.push_front(rx_cur);
+          rx_cur = rx_queue[i+1];
+          rx_queue.delete(i + 1);
+          rx_passed++;
+          break;
         end
       end
     end
@@ -345,6 +348,7 @@ class bn_ctrl_model #(
           tx_cur.enter_stall = tx_stall_cycles;
           tx_cls = cls;
           tx_in_tlp = 1'b1;
+          tx_first[int'(cls)] += 1;
           if (tx_cur.cls() != cls)
             violation($sformatf("TLP on the wrong channel %0d: %s", cls, tx_cur.describe()));
           take_credits(tx_cur);

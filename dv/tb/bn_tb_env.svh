@@ -24,15 +24,17 @@ class bn_env #(
   realtime completer_next[2];
   logic [15:0] completer_id[2];
   int unsigned cpl_bytes_out[2];
+  bn_tlp held_reads[2][$];
 
   // Requester tags of each side
   int unsigned next_tag[2];
 
   function new(virtual bn_tb_side_if #(DATA_W) vif_a, virtual bn_tb_side_if #(DATA_W) vif_b,
-               int unsigned segs, int unsigned rids, int unsigned tags, string name);
+               int unsigned segs, int unsigned rids, int unsigned tags, string name,
+               logic [23:0] timeout_reset);
     ctrl[0] = new("side A", 0, vif_a);
     ctrl[1] = new("side B", 1, vif_b);
-    model = new(segs, rids, tags);
+    model = new(segs, rids, tags, timeout_reset);
     sb = new(model);
     test_name = name;
     check_failures = 0;
@@ -157,6 +159,7 @@ class bn_env #(
     for (int unsigned seg = 0; seg < model.num_segs; seg++) set_seg(s, seg, seg_base(s, seg), 1'b1);
     for (int unsigned r = 0; r < model.num_rids; r++)
     reg_write(s, REG_RID_TABLE + 13'(4 * r), {16'h8000, host_rid(s, r)});
+    reg_write(s, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
     reg_write(s, REG_CTRL, 32'h17);
   endfunction
 
@@ -210,84 +213,157 @@ class bn_env #(
     return 8'(address[7:0] ^ address[15:8] ^ address[23:16] ^ address[35:28] ^ 8'h5a);
   endfunction
 
-  // Answer reads that leave at side s, split at the completion boundary
-  task completer(int s);
-    bn_tlp request;
+  // Completions for a read as it left at side s, split at the completion boundary
+  function void completion_parts(int s, bn_tlp request, ref bn_tlp parts[$]);
     bn_tlp cpl;
     logic [63:0] address;
     int unsigned remaining;
     int unsigned chunk;
     int unsigned first_dw;
     int unsigned dwords;
+    remaining = int'(read_byte_count(hdr_len_dw(request.hdr), hdr_first_be(request.hdr),
+                                     hdr_last_be(request.hdr)));
+    address = request.addr();
+    if (hdr_first_be(request.hdr) != 0) begin
+      address += 64'(hdr_first_be(request.hdr) [0] ? 0 :
+                     hdr_first_be(request.hdr) [1] ? 1 : hdr_first_be(request.hdr) [2] ? 2 : 3);
+    end
+    do begin
+      chunk = completer_split[s] - (int'(address[31:0]) & (completer_split[s] - 1));
+      if (chunk > remaining) chunk = remaining;
+      if (hdr_first_be(request.hdr) == 0) chunk = 1;
+      first_dw = int'(address[1:0]);
+      dwords = (first_dw + chunk + 3) / 4;
+      cpl = new();
+      cpl.hdr = cpl_make(
+          1'b1,
+          CPL_SC,
+          completer_id[s],
+          12'(remaining),
+          hdr_req_id(
+              request.hdr
+          ),
+          hdr_req_tag(
+              request.hdr
+          ),
+          address[6:0],
+          10'(dwords),
+          hdr_tc(
+              request.hdr
+          ),
+          {
+            hdr_ido(request.hdr), request.hdr[13:12]
+          }
+      );
+      for (int unsigned i = 0; i < dwords * 4; i++)
+      cpl.payload.push_back(memory_byte({address[63:2], 2'b00} + 64'(i)));
+      parts.push_back(cpl);
+      address += 64'(chunk);
+      remaining = (chunk >= remaining) ? 0 : remaining - chunk;
+    end while (remaining > 0);
+  endfunction
+
+  // Answer reads that leave at side s, or hold them while the completer is off
+  task completer(int s);
+    bn_tlp request;
+    bn_tlp parts[$];
     realtime due;
     forever begin
       sb.reads_seen[s].get(request);
-      if (!completer_on[s]) continue;
-      remaining = int'(read_byte_count(hdr_len_dw(request.hdr), hdr_first_be(request.hdr),
-                                       hdr_last_be(request.hdr)));
-      address = request.addr();
-      if (hdr_first_be(request.hdr) != 0) begin
-        address += 64'(hdr_first_be(request.hdr) [0] ? 0 :
-                       hdr_first_be(request.hdr) [1] ? 1 : hdr_first_be(request.hdr) [2] ? 2 : 3);
+      if (!completer_on[s]) begin
+        held_reads[s].push_back(request);
+        continue;
       end
+      parts.delete();
+      completion_parts(s, request, parts);
       due = $realtime + completer_latency[s];
-      do begin
-        chunk = completer_split[s] - (int'(address[31:0]) & (completer_split[s] - 1));
-        if (chunk > remaining) chunk = remaining;
-        if (hdr_first_be(request.hdr) == 0) chunk = 1;
-        first_dw = int'(address[1:0]);
-        dwords = (first_dw + chunk + 3) / 4;
-        cpl = new();
-        cpl.hdr = cpl_make(
-            1'b1,
-            CPL_SC,
-            completer_id[s],
-            12'(remaining),
-            hdr_req_id(
-                request.hdr
-            ),
-            hdr_req_tag(
-                request.hdr
-            ),
-            address[6:0],
-            10'(dwords),
-            hdr_tc(
-                request.hdr
-            ),
-            {
-              hdr_ido(request.hdr), request.hdr[13:12]
-            }
-        );
-        for (int unsigned i = 0; i < dwords * 4; i++)
-        cpl.payload.push_back(memory_byte({address[63:2], 2'b00} + 64'(i)));
+      foreach (parts[i]) begin
         if (completer_next[s] > due) due = completer_next[s];
-        cpl.t_release = due;
-        completer_next[s] = due + completer_gap[s] * real'(dwords) / 16.0;
-        void'(send(s, cpl));
-        address += 64'(chunk);
-        remaining = (chunk >= remaining) ? 0 : remaining - chunk;
-      end while (remaining > 0);
+        parts[i].t_release = due;
+        completer_next[s]  = due + completer_gap[s] * real'(parts[i].payload_dw()) / 16.0;
+        void'(send(s, parts[i]));
+      end
       model.read_by_tag[s].delete(int'(hdr_req_tag(request.hdr)));
     end
   endtask
 
+  // Header fields checked in a completion that the bridge owes for a lost read
+  static function logic [HDR_W-1:0] owed_mask();
+    logic [HDR_W-1:0] mask;
+    mask = '0;
+    mask[31:24] = '1;
+    mask[63:32] = 32'hffff_efff;
+    mask[95:72] = '1;
+    mask[23] = 1'b1;
+    mask[19] = 1'b1;
+    return mask;
+  endfunction
+
+  // Expect a completion of the given status, made by the bridge, for a read from side x
+  function void expect_owed(int x, bn_tlp request, logic [2:0] status);
+    bn_pred pred;
+    logic [31:0] no_data[$];
+    pred = new();
+    pred.ingress = x;
+    pred.route = ROUTE_GEN_UR;
+    pred.request = request;
+    pred.out = model.completion_for(x, request, status, no_data);
+    pred.hdr_mask = owed_mask();
+    sb.add(pred);
+  endfunction
+
+  // Send a forwarded write that the egress side must drop without a report
+  function void send_egress_drop(int s, bn_tlp tlp);
+    bn_pred pred;
+    int unsigned rid;
+    bit had_last;
+    int unsigned last;
+
+    // Take the write out of the posted sequence, because the ports never see it sent
+    rid = int'(hdr_req_id(tlp.hdr));
+    had_last = model.p_last_of_rid[s].exists(rid);
+    if (had_last) last = model.p_last_of_rid[s][rid];
+    pred = model.predict(s, tlp);
+    if (pred.route == ROUTE_FWD) begin
+      model.p_count[s]--;
+      if (had_last) model.p_last_of_rid[s][rid] = last;
+      else model.p_last_of_rid[s].delete(rid);
+    end
+    pred.out = null;
+    sb.add(pred);
+    ctrl[s].send(tlp);
+  endfunction
+
+  // Register read whose value the test states, for registers the model leaves out
+  function bn_pred reg_read_expect(int s, logic [12:0] offset, logic [31:0] value);
+    bn_pred pred;
+    pred = reg_read(s, offset);
+    for (int b = 0; b < 4; b++) pred.out.payload[b] = value[8*b+:8];
+    return pred;
+  endfunction
+
+  // Last register read value returned to side s
+  function logic [31:0] last_reg_value(int s);
+    bn_tlp cpl;
+    cpl = sb.last_cpl[s];
+    if (cpl == null || cpl.payload.size() < 4) return 32'hdead_beef;
+    return {cpl.payload[3], cpl.payload[2], cpl.payload[1], cpl.payload[0]};
+  endfunction
+
   // Wait for the read quarantine that follows a reset to end
   task wait_quarantine();
     int unsigned waited;
+    int unsigned bound;
+
+    // Allow 8 ticks at the reset value plus one tick of phase and the synchronizers
+    bound  = 9 * int'(model.side[0].cpl_timeout_reset) + 64;
     waited = 0;
-    ctrl[0].paused = 1'b1;
-    ctrl[1].paused = 1'b1;
-    while (ctrl[0].vif.quarantine || ctrl[1].vif.quarantine) begin
-      // The period is set at run time
-      /* verilator lint_off ZERODLY */
-      #(ctrl[0].period_ns * 100000.0);
-      /* verilator lint_on ZERODLY */
-      waited += 100000;
-      $display("[%0t] %s: waiting for the read quarantine, %0d cycles", $time, test_name, waited);
+    while ((ctrl[0].vif.quarantine || ctrl[1].vif.quarantine) && waited < bound) begin
+      @(posedge ctrl[0].vif.clk);
+      waited++;
     end
-    ctrl[0].paused = 1'b0;
-    ctrl[1].paused = 1'b0;
-    ->ctrl[0].resume; ->ctrl[1].resume;
+    check(!ctrl[0].vif.quarantine && !ctrl[1].vif.quarantine, $sformatf(
+          "read quarantine over after %0d cycles (bound %0d)", waited, bound));
     repeat (2) @(posedge ctrl[0].vif.clk);
   endtask
 
@@ -346,8 +422,11 @@ class bn_env #(
     protocol = violations() - base_violations;
     passed   = errors == 0 && failures == 0 && protocol == 0;
     for (int s = 0; s < 2; s++) begin
-      $display("%s: side %s took %0d TLPs at receive, %0d posted out, %0d still queued", test_name,
-               s == 0 ? "A" : "B", ctrl[s].rx_taken, ctrl[s].tx_p_taken, ctrl[s].rx_queue.size());
+      $display(
+          "%s: side %s took %0d TLPs at receive, %0d posted out, %0d still queued, receive readies P %0b NP %0b Cpl %0b",
+          test_name, s == 0 ? "A" : "B", ctrl[s].rx_taken, ctrl[s].tx_p_taken,
+          ctrl[s].rx_queue.size(), ctrl[s].vif.rx_p_ready, ctrl[s].vif.rx_np_ready,
+          ctrl[s].vif.rx_cpl_ready);
     end
     $display("%s: %0d TLPs and reports matched, %0d checks passed, %0d lost to resets", test_name,
              sb.matched - base_matched, checks_passed - base_checks_passed, sb.lost);

@@ -59,8 +59,10 @@ class bn_ref_side;
   logic [31:0] seg_lo[MAX_SEGS];
   logic [31:0] seg_hi[MAX_SEGS];
   logic [31:0] rid[MAX_RIDS];
+  logic [23:0] cpl_timeout_reset;
 
-  function new();
+  function new(logic [23:0] timeout_reset);
+    cpl_timeout_reset = timeout_reset;
     reset();
     cfg  = '0;
     link = LINK_L0;
@@ -71,7 +73,7 @@ class bn_ref_side;
     bar2_xlat = '0;
     bar2_limit = '0;
     bar_size = 32'h1414;
-    cpl_timeout = 32'h089544;
+    cpl_timeout = 32'(cpl_timeout_reset);
     l1_hyst = 32;
     coalesce = 0;
     db_status = 0;
@@ -104,12 +106,16 @@ class bn_ref_model;
   // Reads in flight: bridge tag at the egress side to the original request
   bn_tlp read_by_tag[2][int unsigned];
 
-  function new(int unsigned segs, int unsigned rids, int unsigned tags);
+  // Bridge tags at the egress side whose requester went away
+  bit orphaned[2][int unsigned];
+
+  function new(int unsigned segs, int unsigned rids, int unsigned tags,
+               logic [23:0] timeout_reset = CPL_TIMEOUT_RESET_DEFAULT);
     num_segs = segs;
     num_rids = rids;
     num_tags = tags;
-    side[0] = new();
-    side[1] = new();
+    side[0] = new(timeout_reset);
+    side[1] = new(timeout_reset);
     p_count[0] = 0;
     p_count[1] = 0;
   endfunction
@@ -443,6 +449,10 @@ class bn_ref_model;
     pred.request = cpl;
     pred.ido = hdr_ido(cpl.hdr);
     tag = int'(cpl_tag(cpl.hdr));
+    if (orphaned[x].exists(tag)) begin
+      pred.route = ROUTE_DROP;
+      return pred;
+    end
     if (!read_by_tag[x].exists(tag)) begin
       pred.route = ROUTE_DROP;
       pred.err_valid = 1'b1;

@@ -15,6 +15,9 @@ class bn_scoreboard;
   mailbox #(bn_tlp) reads_seen[2];
   real period_ns[2];
   real latency_max[2];
+  bn_tlp last_cpl[2];
+  bit optional_err[2][bn_err_e];
+  int unsigned optional_seen[2];
 
   function new(bn_ref_model ref_model);
     model = ref_model;
@@ -27,6 +30,7 @@ class bn_scoreboard;
     ignored = 0;
     period_ns = '{2.222, 2.222};
     latency_max = '{0.0, 0.0};
+    optional_seen = '{0, 0};
   endfunction
 
   function void fail(string text);
@@ -164,6 +168,7 @@ class bn_scoreboard;
         matched++;
       end
       default: begin
+        last_cpl[y] = got;
         key = cpl_key(got.hdr);
         if (!exp_cpl[y].exists(key) || exp_cpl[y][key].size() == 0) begin
           if (lossy[y]) ignored++;
@@ -189,7 +194,8 @@ class bn_scoreboard;
         return;
       end
     end
-    if (lossy[x] || lossy[1-x]) ignored++;
+    if (optional_err[x].exists(bn_err_e'(report.kind))) optional_seen[x]++;
+    else if (lossy[x] || lossy[1-x]) ignored++;
     else
       fail($sformatf(
            "unexpected error report at side %0d: type %0d hdr %032x", x, report.kind, report.hdr));

@@ -4,10 +4,11 @@ module bn_tb_top
   import bn_pkg::*;
   import bn_tb_pkg::*;
 #(
-    parameter int unsigned DATA_W   = 512,
+    parameter int unsigned DATA_W = 512,
     parameter int unsigned NUM_TAGS = 64,
     parameter int unsigned NUM_SEGS = 32,
-    parameter int unsigned NUM_RIDS = 32
+    parameter int unsigned NUM_RIDS = 32,
+    parameter logic [23:0] CPL_TIMEOUT_RESET = 24'h089544
 );
 
   // Clocks with settable periods
@@ -37,10 +38,11 @@ module bn_tb_top
 
   // Design under test
   bn_top #(
-      .DATA_W  (DATA_W),
+      .DATA_W(DATA_W),
       .NUM_TAGS(NUM_TAGS),
       .NUM_SEGS(NUM_SEGS),
-      .NUM_RIDS(NUM_RIDS)
+      .NUM_RIDS(NUM_RIDS),
+      .CPL_TIMEOUT_RESET(CPL_TIMEOUT_RESET)
   ) u_top (
       .a_clk            (a_clk),
       .a_rst_n          (side_a.rst_n),
@@ -184,9 +186,10 @@ module bn_tb_top
       $dumpfile(dump_file);
       $dumpvars(0, bn_tb_top);
     end
-    $display("running %s with seed %0d, NUM_SEGS %0d, NUM_RIDS %0d, clocks %.3f and %.3f ns", name,
-             seed, NUM_SEGS, NUM_RIDS, a_period_ns, b_period_ns);
-    env = new(side_a, side_b, NUM_SEGS, NUM_RIDS, NUM_TAGS, name);
+    $display(
+        "running %s with seed %0d, NUM_SEGS %0d, NUM_RIDS %0d, CPL_TIMEOUT reset %0d, clocks %.3f and %.3f ns",
+        name, seed, NUM_SEGS, NUM_RIDS, CPL_TIMEOUT_RESET, a_period_ns, b_period_ns);
+    env = new(side_a, side_b, NUM_SEGS, NUM_RIDS, NUM_TAGS, name, CPL_TIMEOUT_RESET);
     env.ctrl[0].period_ns = a_period_ns;
     env.ctrl[1].period_ns = b_period_ns;
     env.ctrl[0].peer = env.ctrl[1];
@@ -220,6 +223,7 @@ module bn_tb_top
         /* verilator lint_on ZERODLY */
         env.check(1'b0, $sformatf("tests finished within %0d us", limit_us));
         void'(env.verdict());
+        if (finished < names.size()) $display("ABORTED %s", names[finished]);
         for (int i = finished + 1; i < names.size(); i++) $display("FAILED %s (not run)", names[i]);
         failed++;
       end

@@ -70,6 +70,19 @@ class bn_tests #(
       "link_down": test_link_down();
       "credits": test_credits();
       "l1_reads": test_l1_reads();
+      "cpl_timeout_reset": test_cpl_timeout_reset();
+      "np_arrival": test_np_arrival();
+      "ido_held": test_ido_held();
+      "ido_fill": test_ido_fill();
+      "split_down": test_split_down();
+      "cpl_timeout": test_cpl_timeout();
+      "read_leak": test_read_leak();
+      "peer_reads_full": test_peer_reads_full();
+      "bme_clear": test_bme_clear();
+      "msix": test_msix();
+      "down_owed": test_down_owed();
+      "l1_doorbell": test_l1_doorbell();
+      "idle_gaps": test_idle_gaps();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -449,13 +462,24 @@ class bn_tests #(
   // Every tag busy while a long write burst passes waiting reads
   task test_tags_busy();
     int unsigned burst_start;
-    int unsigned reads_in;
+    int unsigned reads_out;
+    int unsigned waited;
     setup();
     env.completer_latency[1] = 10000.0;
-    say("more reads than tags, then a write burst, then IDO and plain reads");
+    say("more reads than tags");
+    reads_out = env.ctrl[1].tx_first[CLS_NP];
     for (int k = 0; k < env.model.num_tags + 16; k++) begin
       void'(env.read(0, BAR2 + off(64 * k), 64, BAR_2, env.host_rid(0, 1 + k % 2)));
     end
+    waited = 0;
+    while (env.ctrl[1].tx_first[CLS_NP] - reads_out < env.model.num_tags && waited < 5000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.ctrl[1].tx_first[CLS_NP] - reads_out == env.model.num_tags, $sformatf(
+              "every tag in use (%0d reads out at side B)", env.ctrl[1].tx_first[CLS_NP] - reads_out
+              ));
+    say("write burst, then IDO and plain reads, while every tag is in use");
     burst_start = env.model.p_count[0];
     for (int k = 0; k < 300; k++) void'(env.write(0, BAR4 + off(256 * (k & 127)), 256, BAR_4));
     for (int k = 0; k < 8; k++) begin
@@ -466,17 +490,34 @@ class bn_tests #(
       tlp.set_attr(k % 2 == 0, 1'b0);
       void'(env.send(0, tlp));
     end
-    reads_in = env.ctrl[0].rx_taken;
-    cycles(3000, 1);
-    say($sformatf(
-        "%0d writes passed a waiting read at the receive port, %0d TLPs taken",
-        env.ctrl[0].rx_passed,
-        env.ctrl[0].rx_taken - reads_in
-        ));
+
+    // Count first beats at both ports while the reads wait for tags
+    for (int step = 0; step < 6; step++) begin
+      int unsigned p_ready_cycles;
+      int unsigned p_offered;
+      p_ready_cycles = 0;
+      p_offered = 0;
+      repeat (500) begin
+        @(posedge env.ctrl[1].vif.clk);
+        p_ready_cycles += env.ctrl[0].vif.rx_p_ready;
+        p_offered += env.ctrl[0].vif.rx_p_valid;
+      end
+      say($sformatf(
+          "A receive took P %0d NP %0d, B transmit gave P %0d NP %0d, A P ready %0d and valid %0d of 500 cycles",
+          env.ctrl[0].rx_first[CLS_P],
+          env.ctrl[0].rx_first[CLS_NP],
+          env.ctrl[1].tx_first[CLS_P],
+          env.ctrl[1].tx_first[CLS_NP],
+          p_ready_cycles,
+          p_offered
+          ));
+    end
     env.check(
         env.sb.delivered_p[0] - burst_start == 300, $sformatf(
         "write burst passed the waiting reads (%0d of 300 out)", env.sb.delivered_p[0] - burst_start
         ));
+    env.check(env.ctrl[1].tx_first[CLS_NP] - reads_out == env.model.num_tags,
+              "no read left before a tag was freed");
     env.drain(60000);
   endtask
 
@@ -727,5 +768,542 @@ class bn_tests #(
     env.drain(4000);
     env.ctrl[0].l1_enable = 1'b0;
     cycles(100);
+  endtask
+
+  // Reset value of CPL_TIMEOUT in a build with the default parameters
+  task test_cpl_timeout_reset();
+    bn_pred pred;
+    logic [31:0] value;
+
+    // Read the register before the configuration writes it
+    if (!started) begin
+      env.reset_all();
+      env.start();
+      started = 1'b1;
+    end
+    for (int s = 0; s < 2; s++) begin
+      pred  = env.reg_read(s, REG_CPL_TIMEOUT);
+      value = {pred.out.payload[3], pred.out.payload[2], pred.out.payload[1], pred.out.payload[0]};
+      env.check(value == 32'h0008_9544, $sformatf(
+                "side %0d CPL_TIMEOUT expected at its reset value 0x089544 (model %06x)", s, value
+                ));
+    end
+    env.drain();
+  endtask
+
+  function bn_pred ido_read(int s, logic [63:0] address, int unsigned size, logic [15:0] req_id);
+    bn_tlp tlp;
+    tlp = new();
+    tlp.make_request(1'b0, address, size, req_id, env.take_tag(s), BAR_2);
+    tlp.set_attr(1'b1, 1'b0);
+    return env.send(s, tlp);
+  endfunction
+
+  // Wait until side y's transmit port has given a number of first beats on a channel
+  task wait_tx(int y, bn_class_e cls, int unsigned count, int unsigned max_cycles = 4000);
+    int unsigned waited;
+    waited = 0;
+    while (env.ctrl[y].tx_first[cls] < count && waited < max_cycles) begin
+      cycles(1, y);
+      waited++;
+    end
+  endtask
+
+  // A read arriving at every offset around the send of the last posted write
+  task test_np_arrival();
+    bn_pred pred;
+    realtime t0;
+    int unsigned reads_out;
+    setup();
+    for (int d = -24; d <= 8; d++) begin
+      say($sformatf("read released %0d cycles from the posted ready at side B", d));
+      env.ctrl[1].tx_ready_pct[0] = 0;
+      void'(env.write(0, BAR2 + off(64 * (d + 24)), 64, BAR_2));
+      cycles(150, 1);
+      reads_out = env.ctrl[1].tx_first[CLS_NP];
+      t0 = $realtime + 30.0 * env.ctrl[0].period_ns;
+      pred = env.read(0, BAR2 + off(8192 + 64 * (d + 24)), 64, BAR_2);
+      pred.request.t_release = t0 + real'(d) * env.ctrl[0].period_ns;
+      while ($realtime < t0) cycles(1, 1);
+      env.ctrl[1].tx_ready_pct[0] = 100;
+      wait_tx(1, CLS_NP, reads_out + 1, 2000);
+      env.check(env.ctrl[1].tx_first[CLS_NP] == reads_out + 1, $sformatf(
+                "read at offset %0d left after the write", d));
+      env.drain(4000);
+    end
+  endtask
+
+  // IDO read and completion behind a write of their ID held at the transmit port
+  task test_ido_held();
+    logic [15:0] requester;
+    bn_tlp tlp;
+    int unsigned reads_out;
+    int unsigned cpls_out;
+    setup();
+    for (int round = 0; round < 2; round++) begin
+      if (round == 0) begin
+        requester = 16'h4321;
+        say("requester missing from the table, requester check off");
+        env.reg_write(0, REG_CTRL, 32'h07);
+      end else begin
+        requester = env.host_rid(0, 5);
+        say("requester in the table");
+        env.reg_write(0, REG_CTRL, 32'h17);
+      end
+      env.drain();
+      env.ctrl[1].tx_ready_pct[0] = 0;
+      env.completer_id[0] = requester;
+      reads_out = env.ctrl[1].tx_first[CLS_NP];
+      cpls_out = env.ctrl[1].tx_first[CLS_CPL];
+      void'(env.write(0, BAR2 + off(32'h2000), 512, BAR_2, 21 + round, requester));
+
+      // Side B reads from side A, whose completer answers with IDO and the writer's ID
+      tlp = new();
+      tlp.make_request(1'b0, BAR2 + off(32'h3000), 64, env_t::SHARED_RID, env.take_tag(1), BAR_2);
+      tlp.set_attr(1'b1, 1'b0);
+      void'(env.send(1, tlp));
+      cycles(100, 1);
+      void'(ido_read(0, BAR2 + off(32'h2800), 64, requester));
+      cycles(600, 1);
+      env.check(env.ctrl[1].tx_first[CLS_NP] == reads_out,
+                "IDO read waits for the held write of its requester");
+      env.check(env.ctrl[1].tx_first[CLS_CPL] == cpls_out,
+                "IDO completion waits for the held write of its completer ID");
+      env.ctrl[1].tx_ready_pct[0] = 100;
+      env.drain();
+      env.check(
+          env.ctrl[1].tx_first[CLS_NP] == reads_out + 1 &&
+                env.ctrl[1].tx_first[CLS_CPL] == cpls_out + 1,
+          "read and completion left once the write was sent");
+    end
+    env.completer_id[0] = 16'h0900;
+  endtask
+
+  // Small writes of one ID fill the posted queue, then an IDO read of that ID
+  task test_ido_fill();
+    logic [15:0] requester;
+    int unsigned reads_out;
+    setup();
+    requester = env.host_rid(0, 6);
+    for (int round = 0; round < 3; round++) begin
+      say($sformatf("one-dword writes behind transmit backpressure, round %0d", round));
+      env.ctrl[1].tx_ready_pct[0] = (round == 0) ? 0 : 10 * round;
+      reads_out = env.ctrl[1].tx_first[CLS_NP];
+      for (int k = 0; k < 48; k++)
+      void'(env.write(0, BAR2 + off(32'h4000 + 4 * k), 4, BAR_2, k + 1, requester));
+      void'(ido_read(0, BAR2 + off(32'h5000), 64, requester));
+      if (round == 0) begin
+        cycles(400, 1);
+        env.check(env.ctrl[1].tx_first[CLS_NP] == reads_out,
+                  "IDO read waits while the writes of its requester are held");
+      end
+      cycles(200, 1);
+      env.ctrl[1].tx_ready_pct[0] = 100;
+      env.drain();
+    end
+  endtask
+
+  // Completions for a requester whose link went down and came back
+  task test_split_down();
+    bn_tlp tlp;
+    bn_tlp request;
+    bn_tlp parts[$];
+    bn_tlp late[$];
+    logic [9:0] tag;
+    int unsigned bridge_tag;
+    setup();
+    env.completer_on[1] = 1'b0;
+    env.completer_split[1] = 64;
+
+    say("split completion whose last part arrives after side A's link went down");
+    void'(env.read(0, BAR2 + off(32'h1000), 256, BAR_2));
+    wait_tx(1, CLS_NP, env.ctrl[1].tx_first[CLS_NP] + 1);
+    cycles(20, 1);
+    env.check(env.held_reads[1].size() == 1, "read reached side B");
+    request = env.held_reads[1].pop_front();
+    bridge_tag = int'(hdr_req_tag(request.hdr));
+    env.completion_parts(1, request, parts);
+    for (int i = 0; i + 1 < parts.size(); i++) void'(env.send(1, parts[i]));
+    env.drain(3000);
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    env.model.read_by_tag[1].delete(bridge_tag);
+    env.model.orphaned[1][bridge_tag] = 1'b1;
+    cycles(100, 1);
+    void'(env.send(1, parts[parts.size()-1]));
+    cycles(300, 1);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(300);
+    env.drain(3000);
+    env.model.orphaned[1].delete(bridge_tag);
+
+    say("late completion after side A went down and came back, its tag reused");
+    tag = 10'h2a;
+    tlp = new();
+    tlp.make_request(1'b0, BAR2 + off(32'h1400), 128, env_t::SHARED_RID, tag, BAR_2);
+    void'(env.send(0, tlp));
+    wait_tx(1, CLS_NP, env.ctrl[1].tx_first[CLS_NP] + 1);
+    cycles(20, 1);
+    request = env.held_reads[1].pop_front();
+    bridge_tag = int'(hdr_req_tag(request.hdr));
+    late.delete();
+    env.completion_parts(1, request, late);
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    env.model.read_by_tag[1].delete(bridge_tag);
+    env.model.orphaned[1][bridge_tag] = 1'b1;
+    cycles(200);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(200);
+    env.completer_on[1] = 1'b1;
+    tlp = new();
+    tlp.make_request(1'b0, BAR2 + off(32'h1800), 128, env_t::SHARED_RID, tag, BAR_2);
+    void'(env.send(0, tlp));
+    cycles(50);
+    foreach (late[i]) void'(env.send(1, late[i]));
+    env.drain(4000);
+    env.model.orphaned[1].delete(bridge_tag);
+  endtask
+
+  // Completion timeout on every tag, late completions, then normal reads
+  task test_cpl_timeout();
+    localparam int unsigned TICK = 64;
+    bn_tlp request;
+    bn_tlp original;
+    bn_tlp parts[$];
+    int unsigned tags;
+    int unsigned reads_out;
+    int unsigned bridge_tag;
+    setup();
+    tags = env.model.num_tags;
+    for (int s = 0; s < 2; s++) begin
+      env.reg_write(s, REG_CPL_TIMEOUT, TICK);
+      env.reg_write(s, REG_CNT_TIMEOUT, 0);
+      env.reg_write(s, REG_CNT_UNEXP_CPL, 0);
+    end
+    env.drain();
+    env.completer_on[1] = 1'b0;
+    env.sb.optional_err[1][ERR_CPL_TIMEOUT] = 1'b1;
+
+    say($sformatf("%0d reads that side B never completes", tags));
+    reads_out = env.ctrl[1].tx_first[CLS_NP];
+    for (int k = 0; k < tags; k++) void'(env.read(0, BAR2 + off(64 * k), 64, BAR_2));
+    wait_tx(1, CLS_NP, reads_out + tags);
+    cycles(20, 1);
+    env.check(env.held_reads[1].size() == tags, $sformatf(
+              "%0d reads reached side B", env.held_reads[1].size()));
+    foreach (env.held_reads[1][i]) begin
+      bridge_tag = int'(hdr_req_tag(env.held_reads[1][i].hdr));
+      original   = env.model.read_by_tag[1][bridge_tag];
+      env.expect_owed(0, original, CPL_CA);
+      env.model.read_by_tag[1].delete(bridge_tag);
+    end
+    env.drain(9 * 8 * TICK);
+
+    say("late completions meet quarantined tags");
+    for (int i = 0; i < 4 && env.held_reads[1].size() > 0; i++) begin
+      request = env.held_reads[1].pop_front();
+      parts.delete();
+      env.completion_parts(1, request, parts);
+      void'(env.send(1, parts[0]));
+    end
+    env.held_reads[1].delete();
+    env.drain(2000);
+    void'(env.reg_read_expect(1, REG_CNT_TIMEOUT, tags));
+    env.drain();
+    env.check(env.last_reg_value(1) == tags, $sformatf(
+              "CNT_TIMEOUT counts %0d timeouts (%0d reported)",
+              env.last_reg_value(
+                  1
+              ),
+              env.sb.optional_seen[1]
+              ));
+    void'(env.reg_read_expect(1, REG_CNT_UNEXP_CPL, 4));
+    env.drain();
+    env.check(env.last_reg_value(1) == 4, "CNT_UNEXP_CPL counts the 4 late completions");
+    env.sb.optional_err[1].delete();
+
+    say("reads after the quarantine ends");
+    cycles(10 * 8 * TICK, 1);
+    env.completer_on[1] = 1'b1;
+    for (int s = 0; s < 2; s++) env.reg_write(s, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
+    for (int k = 0; k < tags + 8; k++) void'(env.read(0, BAR2 + off(128 * k), 128, BAR_2));
+    env.drain(20000);
+  endtask
+
+  // Failed and unaligned reads, then a burst that needs every tag and line
+  task test_read_leak();
+    int unsigned size;
+    int unsigned offset;
+    setup();
+    say("reads refused, malformed, unaligned and of zero length");
+    env.set_seg(0, 7, env.seg_base(0, 7), 1'b0);
+    for (int k = 0; k < 160; k++) begin
+      case (k % 4)
+        0: void'(env.read(0, seg_address(0, 7, 64 * k), 64, BAR_4));
+        1: void'(env.read(0, BAR2 + off(4096 * (k % 16) + 4064), 64, BAR_2));
+        2: begin
+          size   = 1 + $urandom_range(70);
+          offset = 128 * k + $urandom_range(3);
+          void'(env.read(0, BAR2 + off(offset), size, BAR_2));
+        end
+        default: void'(env.read(0, BAR2 + off(128 * k + 1), 0, BAR_2));
+      endcase
+    end
+    env.drain(20000);
+    env.set_seg(0, 7, env.seg_base(0, 7), 1'b1);
+    say("burst of 512-byte reads");
+    for (int k = 0; k < 2 * env.model.num_tags; k++)
+      void'(env.read(0, BAR2 + off(512 * k), 512, BAR_2));
+    env.drain(40000);
+  endtask
+
+  // Peer register reads from both hosts while both completion readies are low
+  task test_peer_reads_full();
+    setup(1'b0);
+    say("peer scratchpad reads both ways with completion ready low on both sides");
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 4; i < 8; i++)
+      env.reg_write(s, REG_PEER_SPAD + 13'(4 * i), 32'h7000_0000 + 32'(16 * s + i));
+    end
+    env.drain();
+    for (int s = 0; s < 2; s++) env.ctrl[s].tx_ready_pct[2] = 0;
+
+    // Later writes may pass a waiting read, so the reads use scratchpads that are not written again
+    for (int k = 0; k < 40; k++) begin
+      for (int s = 0; s < 2; s++) begin
+        env.reg_write(s, REG_PEER_SPAD + 13'(4 * (k % 4)), 32'h5000_0000 + 32'(256 * s + k));
+        void'(env.reg_read(s, REG_PEER_SPAD + 13'(16 + 4 * (k % 4))));
+        void'(env.write(s, BAR2 + off(256 * k), 256, BAR_2));
+      end
+    end
+    cycles(3000);
+    say($sformatf(
+        "%0d and %0d TLPs still queued at the receive ports",
+        env.ctrl[0].rx_queue.size(),
+        env.ctrl[1].rx_queue.size()
+        ));
+    for (int s = 0; s < 2; s++) env.ctrl[s].tx_ready_pct[2] = 100;
+    env.drain(20000);
+    env.check(env.sb.pending() == 0, "every peer read completed once the readies rose");
+  endtask
+
+  // Bus master enable clear at side B
+  task test_bme_clear();
+    bn_tlp tlp;
+    setup(1'b0);
+    env.reg_write(1, REG_CNT_PEER_DROP, 0);
+    env.drain();
+    say("forwarded writes toward side B with its bus master enable clear");
+    env.model.side[1].cfg.bus_master_en = 1'b0;
+    env.drive_cfg(1);
+    cycles(20);
+    for (int k = 0; k < 6; k++) begin
+      tlp = new();
+      tlp.make_request(1'b1, BAR2 + off(256 * k), 256, env_t::SHARED_RID, 10'd0, BAR_2);
+      tlp.fill(k + 1);
+      env.send_egress_drop(0, tlp);
+    end
+    say("internal operations and completions toward side B continue");
+    env.reg_write(0, REG_PEER_SPAD + 13'd12, 32'h0bad_cafe);
+    env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0002);
+    void'(env.read(1, BAR2 + off(32'h600), 64, BAR_2));
+    env.drain();
+    void'(env.reg_read(1, REG_SPAD + 13'd12));
+    void'(env.reg_read(1, REG_DB_STATUS));
+    env.drain();
+    void'(env.reg_read_expect(1, REG_CNT_PEER_DROP, 6));
+    env.drain();
+    env.check(env.last_reg_value(1) == 6, $sformatf(
+              "CNT_PEER_DROP of side B counts the 6 writes (%0d)", env.last_reg_value(1)));
+    env.model.side[1].cfg.bus_master_en = 1'b1;
+    env.drive_cfg(1);
+    cycles(20);
+    void'(env.write(0, BAR2 + off(32'h800), 256, BAR_2));
+    env.drain();
+  endtask
+
+  // MSI-X coalescing, masked doorbells and a doorbell behind data writes
+  task test_msix();
+    localparam int unsigned HOLD_OFF = 300;
+    int unsigned first;
+    int unsigned taken_before;
+    setup(1'b0);
+    say("doorbells during the hold-off merge into one request");
+    env.reg_write(1, REG_COALESCE, HOLD_OFF);
+    env.drain();
+    env.ctrl[1].msix_log.delete();
+    env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0004);
+    env.drain(1000);
+    env.check(env.vector_count(1, 2) == 1, "first doorbell raised vector 2 at once");
+    first = env.ctrl[1].msix_log.size() > 0 ? env.ctrl[1].msix_log[0].cycle : 0;
+    for (int k = 0; k < 6; k++) env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0004);
+    cycles(HOLD_OFF + 200, 1);
+    env.check(
+        env.vector_count(1, 2) == 2, $sformatf(
+        "six doorbells in the hold-off made one more request (%0d in all)", env.vector_count(1, 2)
+        ));
+    foreach (env.ctrl[1].msix_log[i]) begin
+      if (i > 0 && env.ctrl[1].msix_log[i].vector == 2)
+        env.check(env.ctrl[1].msix_log[i].cycle >= first + HOLD_OFF, $sformatf(
+                  "merged request %0d cycles after the first (hold-off %0d)",
+                  env.ctrl[1].msix_log[i].cycle - first,
+                  HOLD_OFF
+                  ));
+    end
+    env.reg_write(1, REG_DB_STATUS, 32'hffff_ffff);
+    env.reg_write(1, REG_COALESCE, 0);
+    env.drain();
+
+    say("masked doorbell rung three times, then unmasked");
+    env.ctrl[1].msix_log.delete();
+    env.reg_write(1, REG_DB_MASK_SET, 32'h0000_0010);
+    env.drain();
+    for (int k = 0; k < 3; k++) env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0010);
+    env.drain();
+    cycles(200, 1);
+    env.check(env.vector_count(1, 4) == 0, "masked doorbell raises no vector");
+    env.reg_write(1, REG_DB_MASK_CLR, 32'h0000_0010);
+    env.drain();
+    cycles(200, 1);
+    env.check(env.vector_count(1, 4) == 1, "unmasking raises exactly one request");
+    env.reg_write(1, REG_DB_STATUS, 32'hffff_ffff);
+
+    say("doorbell behind data writes under heavy posted backpressure");
+    env.ctrl[1].msix_log.delete();
+    env.ctrl[1].tx_ready_pct[0] = 10;
+    taken_before = env.ctrl[1].tx_p_taken;
+    for (int k = 0; k < 16; k++) void'(env.write(0, BAR2 + off(512 * k), 512, BAR_2));
+    env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0002);
+    env.drain(20000);
+    cycles(100, 1);
+    env.check(env.vector_count(1, 1) == 1, "doorbell 1 raised vector 1 once");
+    foreach (env.ctrl[1].msix_log[i]) begin
+      if (env.ctrl[1].msix_log[i].vector == 1)
+        env.check(env.ctrl[1].msix_log[i].p_taken >= taken_before + 16, $sformatf(
+                  "MSI-X after the 16 data writes were taken (%0d of 16)",
+                  env.ctrl[1].msix_log[i].p_taken - taken_before
+                  ));
+    end
+    env.ctrl[1].tx_ready_pct[0] = 100;
+    env.reg_write(1, REG_DB_STATUS, 32'hffff_ffff);
+    env.drain();
+  endtask
+
+  // Link down of side B with completions owed to side A, whose completion ready is low
+  task test_down_owed();
+    bn_tlp request;
+    bn_tlp original;
+    int unsigned bridge_tag;
+    int unsigned reads_out;
+    setup();
+    env.completer_on[1] = 1'b0;
+    say("reads outstanding at side B, side A holds its completion ready low");
+    reads_out = env.ctrl[1].tx_first[CLS_NP];
+    for (int k = 0; k < 6; k++) void'(env.read(0, BAR2 + off(256 * k), 128, BAR_2));
+    wait_tx(1, CLS_NP, reads_out + 6);
+    cycles(20, 1);
+    env.check(env.held_reads[1].size() == 6, "six reads reached side B");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+
+    // Every flushed read is owed a UR completion
+    while (env.held_reads[1].size() > 0) begin
+      request = env.held_reads[1].pop_front();
+      bridge_tag = int'(hdr_req_tag(request.hdr));
+      original = env.model.read_by_tag[1][bridge_tag];
+      env.model.read_by_tag[1].delete(bridge_tag);
+      env.expect_owed(0, original, CPL_UR);
+    end
+    say("side B link down, then back");
+    env.model.side[1].link = LINK_DOWN;
+    env.ctrl[1].set_link(LINK_DOWN);
+    cycles(300, 1);
+    env.model.side[1].link = LINK_L0;
+    env.ctrl[1].set_link(LINK_L0);
+    env.completer_on[1] = 1'b1;
+    cycles(100, 1);
+
+    say("new reads from side A while the owed completions wait");
+    for (int k = 0; k < 4; k++) void'(env.read(0, BAR2 + off(32'h4000 + 256 * k), 128, BAR_2));
+    cycles(1000);
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    env.drain(10000);
+    env.check(env.sb.pending() == 0, "owed and new completions all arrived");
+  endtask
+
+  // Doorbell, write and completion toward side B at every offset through its L1 entry
+  task test_l1_doorbell();
+    int unsigned vectors_before;
+    int unsigned waited;
+    int unsigned cpls_out;
+    bit l1_seen;
+    setup();
+
+    // Lengthen the handshake so that a completion can arrive inside it
+    env.ctrl[1].l1_entry_delay = 48;
+    env.completer_latency[0]   = 10.0;
+    for (int d = 0; d <= 48; d += 3) begin
+      say($sformatf("doorbell, write and read %0d cycles into side B's L1 entry", d));
+      env.ctrl[1].l1_enable = 1'b1;
+      waited = 0;
+      while (!env.ctrl[1].l1_entering && env.ctrl[1].link == LINK_L0 && waited < 2000) begin
+        cycles(1, 1);
+        waited++;
+      end
+      env.check(env.ctrl[1].l1_entering, "side B started its L1 entry");
+      cycles(d, 1);
+      vectors_before = env.vector_count(1, 3);
+      cpls_out = env.ctrl[1].tx_first[CLS_CPL];
+      void'(env.read(1, BAR2 + off(64 * d), 64, BAR_2));
+      void'(env.write(0, BAR2 + off(512 * d), 256, BAR_2));
+      env.reg_write(0, REG_PEER_DB_SET, 32'h0000_0008);
+      waited  = 0;
+      l1_seen = 1'b0;
+      while ((env.vector_count(
+          1, 3
+      ) == vectors_before || env.ctrl[1].tx_first[CLS_CPL] == cpls_out) && waited < 3000) begin
+        cycles(1, 1);
+        waited++;
+        if (env.ctrl[1].link == LINK_L1) l1_seen = 1'b1;
+      end
+      env.check(env.vector_count(1, 3) == vectors_before + 1, $sformatf(
+                "doorbell vector delivered %0d cycles later, L1 %0s",
+                waited,
+                l1_seen ? "entered" : "not entered"
+                ));
+      env.check(env.ctrl[1].tx_first[CLS_CPL] == cpls_out + 1, "completion delivered");
+      env.ctrl[1].l1_enable = 1'b0;
+      env.drain(4000);
+      env.reg_write(1, REG_DB_STATUS, 32'h0000_0008);
+      env.drain();
+    end
+    env.ctrl[1].l1_entry_delay = 16;
+    env.completer_latency[0]   = 200.0;
+  endtask
+
+  // Idle gaps of every length between TLPs on every channel
+  task test_idle_gaps();
+    realtime start;
+    real period;
+    setup();
+    period = env.ctrl[0].period_ns;
+    env.completer_split[0] = 64;
+    env.completer_latency[0] = 100.0;
+    for (int gap = 0; gap <= 40; gap++) begin
+      say($sformatf("gap of %0d cycles", gap));
+      env.completer_gap[0] = period * real'(gap + 1);
+      start = $realtime + 5.0 * period;
+      for (int k = 0; k < 4; k++) begin
+        bn_pred pred;
+        pred = env.write(0, BAR2 + off(512 * k), 64, BAR_2);
+        pred.request.t_release = start + period * real'((2 * k) * (gap + 1));
+        pred = env.read(0, BAR2 + off(32'h8000 + 128 * k), 64, BAR_2);
+        pred.request.t_release = start + period * real'((2 * k + 1) * (gap + 1));
+      end
+      void'(env.read(1, BAR2 + off(32'h1000 * (gap % 8)), 256, BAR_2));
+      env.drain(4000);
+    end
   endtask
 endclass
