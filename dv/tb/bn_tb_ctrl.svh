@@ -261,17 +261,33 @@ class bn_ctrl_model #(
     // This is also done for a first beat already presented, because the ready
     // of its channel can fall after it was chosen.
     if (rx_presenting && rx_beat == 0 && rx_cur.cls() != CLS_P && !rx_ready_of(rx_cur.cls())) begin
+      int first_p;
+      int first_cpl;
+      int pick;
+      first_p = -1;
+      first_cpl = -1;
+      pick = -1;
+
+      // Only the oldest write and the oldest completion can pass, so each class stays in order
       foreach (rx_queue[i]) begin
-        if (rx_queue[i].t_release <= $realtime && rx_ready_of(
-                rx_queue[i].cls()
-            ) && ((rx_queue[i].cls() == CLS_P && rx_queue[i].bar != BAR_0) ||
-                  (rx_queue[i].cls() == CLS_CPL && rx_cur.cls() == CLS_NP))) begin
-          rx_queue.push_front(rx_cur);
-          rx_cur = rx_queue[i+1];
-          rx_queue.delete(i + 1);
-          rx_passed++;
-          break;
-        end
+        if (first_p < 0 && rx_queue[i].cls() == CLS_P) first_p = i;
+        if (first_cpl < 0 && rx_queue[i].cls() == CLS_CPL) first_cpl = i;
+      end
+      if (first_p >= 0 && rx_queue[first_p].t_release <= $realtime && rx_ready_of(
+              CLS_P
+          ) && rx_queue[first_p].bar != BAR_0) begin
+        pick = first_p;
+      end else if (first_cpl >= 0 && rx_cur.cls() == CLS_NP &&
+                   rx_queue[first_cpl].t_release <= $realtime && rx_ready_of(
+              CLS_CPL
+          )) begin
+        pick = first_cpl;
+      end
+      if (pick >= 0) begin
+        rx_queue.push_front(rx_cur);
+        rx_cur = rx_queue[pick+1];
+        rx_queue.delete(pick + 1);
+        rx_passed++;
       end
     end
 
