@@ -9,3 +9,8 @@ MUTANT_LIMIT ?= 1500
 
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_LIMIT=$(MUTANT_LIMIT) dv/mutants/run.sh
+
+# Rows whose catching test is the bn_npt unit testbench
+mutants-npt:
+	@MUTANT_BUILD=$(BUILD)/mutants-npt MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_LIMIT=$(MUTANT_LIMIT) \
+	  MUTANT_TESTS='^test-npt$$' dv/mutants/run.sh

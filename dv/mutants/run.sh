@@ -81,8 +81,16 @@ run_one() {
     return 1
   fi
 
-  # Apply the change only where the old text still stands
+  # Apply the change where the old text still stands, following a line that moved
   text=$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')
+  if [ "$text" != "$old" ]; then
+    moved=$(awk -v old="$old" '{ sub(/^ */, "") } $0 == old { print NR }' "$dir/$file")
+    if [ "$(echo "$moved" | grep -c .)" -eq 1 ]; then
+      echo "mutants: $id $file:$line moved to line $moved"
+      line=$moved
+      text=$old
+    fi
+  fi
   if [ "$text" != "$old" ]; then
     status="line gone"
   else
@@ -106,30 +114,39 @@ if [ $# -gt 0 ]; then
   exit
 fi
 
-# Run the unmutated builds first in the queue, then every row
+# Run the unmutated builds first in the queue, then every row whose test matches MUTANT_TESTS
 mkdir -p "$out"
 snapshot
-ids=$(awk -F'\t' '!/^#/ { print $1 }' "$table")
-bases=$(awk -F'\t' '!/^#/ { c = ($7 == "test-npt") ? "npt" : $7; sub(/\/.*/, "", c); print "base-" c }' "$table" | sort -u)
+select=${MUTANT_TESTS:-.}
+ids=$(awk -F'\t' -v select="$select" '!/^#/ && $7 ~ select { print $1 }' "$table")
+bases=$(awk -F'\t' -v select="$select" '!/^#/ && $7 ~ select { c = ($7 == "test-npt") ? "npt" : $7; sub(/\/.*/, "", c); print "base-" c }' "$table" | sort -u)
 echo "mutants: $(echo $ids | wc -w) rows and $(echo $bases | wc -w) unmutated builds, $jobs at a time, limit $limit s each"
 printf '%s\n' $bases $ids | MUTANT_WORKER=1 xargs -P "$jobs" -I{} "$self" {}
 
 # Sum up
-killed=0 survived=0 not_built=0 gone=0 base_failed=0
+killed=0 survived=0 waived=0 not_built=0 gone=0 base_failed=0
 for base in $bases; do
   if [ "$(cat "$out/$base/status")" != passed ]; then
     echo "mutants: $base failed on the unmutated tree, so kills under its tests count for nothing"
     base_failed=1
   fi
 done
+waivers=dv/mutants/waivers.tsv
 for id in $ids; do
   case $(cat "$out/$id/status" 2>/dev/null) in
     killed) killed=$((killed + 1)) ;;
-    survived*) survived=$((survived + 1)) ;;
+    survived*)
+      if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
+        echo "mutants: $id survived, waived: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     "line gone") gone=$((gone + 1)) ;;
     *) not_built=$((not_built + 1)) ;;
   esac
 done
 [ $gone -eq 0 ] || echo "mutants: $gone rows whose line is gone"
-echo "$killed killed, $survived survived, $not_built not built"
+echo "$killed killed, $survived survived, $waived waived, $not_built not built"
 [ $survived -eq 0 ] && [ $not_built -eq 0 ] && [ $gone -eq 0 ] && [ $base_failed -eq 0 ]
