@@ -34,8 +34,8 @@ that no test reaches yet is marked as not yet covered.
      - Receive ready comes from free-running admission counters. Beats land
        in a register outside the gated groups. Every producer into a gated
        group requests its enable and holds its item until the enable is up.
-     - make test-top: power, regs. Clock gating is on in every top-level
-       test. Idle gaps of every length on every channel are not yet covered
+     - make test-top: power, regs, idle_gaps (gaps of 0 to 40 cycles on
+       every channel). Clock gating is on in every top-level test
    * - D-2
      - At 10% load the ingress enable stays on for four beats plus the
        receive, translation, write and count stages and the fall delay,
@@ -57,8 +57,8 @@ that no test reaches yet is marked as not yet covered.
        outstanding on the other side. Wake is a level, asserted while work is
        pending toward a side whose link is in L1, and held until L0.
      - make test-top: power (write and doorbell toward a side in L1),
-       l1_reads. Arrival at every offset of the L1 entry handshake is not
-       yet covered
+       l1_reads, l1_doorbell (a doorbell, a write and a completion at every
+       offset of a 48-cycle L1 entry handshake)
    * - D-4
      - Waiting requests and completions compare a snapshot of the posted
        sequence number with a finite sent count. A read that waits 675
