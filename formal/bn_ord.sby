@@ -9,12 +9,12 @@ contain
 mode bmc
 reach: depth 34
 reach: expect fail
-one_clock: depth 34
-two_clock: depth 52
+one_clock: depth 39
+two_clock: depth 54
 two_clock: multiclock on
-stopped_clock: depth 30
+stopped_clock: depth 50
 stopped_clock: multiclock on
-contain: depth 36
+contain: depth 38
 
 [engines]
 reach: smtbmc yices

@@ -6,15 +6,16 @@ module bn_ord_fv
     parameter int unsigned DATA_W = 128,
     parameter int unsigned NUM_RIDS = 4,
     parameter int unsigned P_HDR_DEPTH = 4,
+    parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter int unsigned NP_DEPTH = 2,
     parameter int unsigned CPL_HDR_DEPTH = 2,
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter bit ONE_CLOCK = 1'b1,
     parameter bit CLOCK_FAIR = 1'b1,
     parameter int unsigned CLOCK_RATIO_MAX = 3,
     parameter bit CONTAIN = 1'b0,
     parameter bit REACH = 1'b0,
-    parameter int unsigned P_WAIT_BOUND = 8,
-    parameter int unsigned DRAIN_BOUND = 12
+    parameter int unsigned P_WAIT_BOUND = 8
 ) (
     input logic wr_clk_in,
     input logic rd_clk_in,
@@ -49,6 +50,10 @@ module bn_ord_fv
 
   localparam int unsigned SERIAL_W = 8;
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
+
+  // Local containment bound in read clock cycles
+  localparam int unsigned DRAIN_BOUND = P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+      CPL_HDR_DEPTH + NP_DEPTH + 16;
 
   logic wr_clk;
   logic rd_clk;
@@ -130,13 +135,20 @@ module bn_ord_fv
   bn_ctrl_cfg_t rd_cfg;
   bn_cred_limit_t rd_cred;
 
+  // Cut the post-reset quiet period to 2 cycles. At its default (80 cycles at
+  // 128 bits) the first TLP is admitted near cycle 98, past every depth reached
+  // here, so the runs would check nothing after reset. The quiet period itself
+  // is left to simulation.
   bn_ord #(
-      .DATA_W       (DATA_W),
-      .NUM_RIDS     (NUM_RIDS),
-      .NUM_SEGS     (4),
-      .P_HDR_DEPTH  (P_HDR_DEPTH),
-      .NP_DEPTH     (NP_DEPTH),
-      .CPL_HDR_DEPTH(CPL_HDR_DEPTH)
+      .DATA_W        (DATA_W),
+      .NUM_RIDS      (NUM_RIDS),
+      .NUM_SEGS      (4),
+      .P_HDR_DEPTH   (P_HDR_DEPTH),
+      .P_DATA_BEATS  (P_DATA_BEATS),
+      .NP_DEPTH      (NP_DEPTH),
+      .CPL_HDR_DEPTH (CPL_HDR_DEPTH),
+      .CPL_DATA_BEATS(CPL_DATA_BEATS),
+      .QUIET_CYCLES  (2)
   ) dut (
       .wr_clk           (wr_clk),
       .wr_rst           (wr_rst),
@@ -242,7 +254,7 @@ module bn_ord_fv
       ing.np_free != '0;
 
   // One payload beat per posted TLP, at least a cycle after admission
-  assign ing.beat_valid = !wr_rst && any_beat && beats_owed_q != '0;
+  assign ing.beat_valid = !wr_rst && (any_beat || stop_inputs) && beats_owed_q != '0;
   assign ing.beat_data = '0;
   assign ing.beat_sop = 1'b1;
   assign ing.beat_eop = 1'b1;
@@ -255,8 +267,14 @@ module bn_ord_fv
   bn_route_e p_route;
   bn_route_e np_route;
 
-  assign send_p_hdr  = !wr_rst && any_hdr_sel == 2'd1 && p_headers_q != p_admitted_q;
-  assign send_np_hdr = !wr_rst && any_hdr_sel == 2'd2 && np_headers_q != np_admitted_q;
+  // Deliver owed headers and beats without delay under containment. The header
+  // bus has no backpressure, so a header follows its admission by the fixed
+  // ingress latency, and an unbounded delay here would break the drain bound
+  // for the harness rather than the design.
+  assign send_p_hdr = !wr_rst && p_headers_q != p_admitted_q &&
+      (any_hdr_sel == 2'd1 || stop_inputs);
+  assign send_np_hdr = !wr_rst && np_headers_q != np_admitted_q &&
+      (stop_inputs ? p_headers_q == p_admitted_q : any_hdr_sel == 2'd2);
 
   always_comb begin
     case (any_route)
@@ -517,11 +535,11 @@ module bn_ord_fv
     end
   end
 
-  // Local containment ends within its bound after the last input
+  // Local containment ends within its bound of the link going down
   logic [7:0] drain_q;
 
   always_ff @(posedge rd_clk) begin
-    if (rd_rst || !rd_contain || hdr_in.valid || cpl_take || ing.beat_valid) begin
+    if (rd_rst || !rd_contain) begin
       drain_q <= '0;
     end else if (drain_q != 8'hFF) begin
       drain_q <= drain_q + 1'b1;

@@ -1,34 +1,41 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 720
+FORMAL_JOBS ?= 8
 FORMAL_RUNS := bn_ord:reach bn_ord:one_clock bn_ord:two_clock bn_ord:stopped_clock bn_ord:contain \
                bn_npt:reach bn_npt:tags bn_npt:contain
+FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 
-.PHONY: formal
+.PHONY: formal formal-results
 
-# Every run must end with the status its sby file expects. A failed, undecided or
-# timed-out run fails the target. A reach run expects a counterexample, so it
-# fails when the traffic it looks for cannot happen within its depth.
+# Every run must end with the status its sby file expects. A failed, undecided
+# or timed-out run fails the target, and so does a run that left no result.
+# The runs go on after a failure so that the summary lists all of them.
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_RESULTS)
+	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) s each"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) formal-results || true
+	@echo "formal: summary"
 	@pass=0; fail=0; \
-	for run in $(FORMAL_RUNS); do \
-	  file=$${run%%:*}; task=$${run##*:}; name=$${file}_$$task; \
-	  echo "formal: $$file $$task"; \
-	  start=$$(date +%s); \
-	  (cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_DIR)/$$name $$file.sby $$task) \
-	    > $(FORMAL_DIR)/$$name.log 2>&1; rc=$$?; \
-	  secs=$$(( $$(date +%s) - start )); \
-	  mode=$$(grep -o 'mode [a-z]*' $(FORMAL_DIR)/$$name/config.sby 2>/dev/null | head -1); \
-	  depth=$$(grep -o 'depth [0-9]*' $(FORMAL_DIR)/$$name/config.sby 2>/dev/null | head -1); \
-	  if [ $$rc -eq 0 ] && grep -q 'DONE (' $(FORMAL_DIR)/$$name.log; then \
-	    echo "formal: $$file $$task passed, $$mode $$depth, $$secs s"; pass=$$((pass + 1)); \
-	  else \
-	    echo "formal: $$file $$task FAILED (rc $$rc), see $(FORMAL_DIR)/$$name.log"; \
-	    grep -h 'failed assertion\|summary: engine\|DONE' $(FORMAL_DIR)/$$name.log | tail -3; \
-	    fail=$$((fail + 1)); \
-	  fi; \
+	for result in $(FORMAL_RESULTS); do \
+	  if grep -q '^PASSED' $$result 2>/dev/null; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	  cat $$result 2>/dev/null || echo "MISSING $$result"; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+formal-results: $(FORMAL_RESULTS)
+
+# One rule per run, always rerun
+define FORMAL_RUN_RULE
+$(FORMAL_DIR)/$(1)_$(2).result: FORCE_FORMAL
+	@formal/run.sh $(1) $(2) $(FORMAL_DIR) $(FORMAL_TIMEOUT)
+endef
+
+.PHONY: FORCE_FORMAL
+FORCE_FORMAL:
+
+$(foreach r,$(FORMAL_RUNS),$(eval $(call FORMAL_RUN_RULE,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))

@@ -37,9 +37,7 @@ module bn_ord_prop_chk
     input logic             cpl_valid,
     input logic             cpl_ready,
     input logic             cpl_sop,
-    input logic             cpl_skip,
-    input logic             drain_fair,
-    input logic             arrivals
+    input logic             cpl_skip
 );
 
   // Every check restarts from empty queues after a reset or a held reset
@@ -165,20 +163,25 @@ module bn_ord_prop_chk
   a_p_never_waits :
   assert property (@(posedge rd_clk) disable iff (!active) p_wait_cycles <= P_WAIT_BOUND);
 
-  // Local containment ends within its bound of fair cycles without arrivals
+  // Local containment ends within its bound of the link going down, counted in
+  // read clock cycles. Only the first drain is checked, because traffic that
+  // arrives later is dropped as it comes and may refill the queues for a while.
   int unsigned drain_cycles;
+  logic drained;
 
   always @(posedge rd_clk) begin
-    if (!active || !rd_contain || arrivals) begin
+    if (!active || !rd_contain) begin
       drain_cycles <= 0;
-    end else if (drain_fair && drain_cycles < DRAIN_BOUND + 1) begin
-      drain_cycles <= drain_cycles + 1;
+      drained <= 1'b0;
+    end else begin
+      if (!rd_queued) drained <= 1'b1;
+      if (drain_cycles < DRAIN_BOUND + 1) drain_cycles <= drain_cycles + 1;
     end
   end
 
   a_drain_bound :
   assert property (@(posedge rd_clk) disable iff (!active)
-      drain_cycles > DRAIN_BOUND |-> !rd_queued)
+      drain_cycles == DRAIN_BOUND |-> drained || !rd_queued)
   else
     $error(
         "drain bound: busy P %0b NP %0b Cpl %0b write half %0b",
@@ -191,7 +194,7 @@ module bn_ord_prop_chk
 endmodule
 
 bind bn_ord bn_ord_prop_chk #(
-    .DRAIN_BOUND(2 * (P_HDR_DEPTH + CPL_HDR_DEPTH) + 4 * NP_DEPTH + P_DATA_BEATS + 16)
+    .DRAIN_BOUND(P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS + CPL_HDR_DEPTH + NP_DEPTH + 16)
 ) u_prop_chk (
     .wr_clk(wr_clk),
     .wr_rst(wr_rst),
@@ -222,8 +225,5 @@ bind bn_ord bn_ord_prop_chk #(
     .cpl_valid(cpl_out.valid),
     .cpl_ready(cpl_out.ready),
     .cpl_sop(cpl_out.sop),
-    .cpl_skip(u_rd_cpl.skip),
-    .drain_fair  (p_out.ready && cpl_out.ready && np_out.ready && int_rd_slot.avail &&
-                  (!alloc.valid || alloc.ready)),
-    .arrivals(u_rd_p.hdr_re || u_rd_np.hdr_re || u_rd_cpl.hdr_re)
+    .cpl_skip(u_rd_cpl.skip)
 );

@@ -81,11 +81,14 @@ run_one() {
     return 1
   fi
 
-  # Apply the change where the old text still stands, following a line that moved
+  # Apply the change where the old text still stands, or at the nearest same line within 30 lines
   text=$(sed -n "${line}p" "$dir/$file" | sed 's/^ *//')
   if [ "$text" != "$old" ]; then
-    moved=$(awk -v old="$old" '{ sub(/^ */, "") } $0 == old { print NR }' "$dir/$file")
-    if [ "$(echo "$moved" | grep -c .)" -eq 1 ]; then
+    moved=$(awk -v old="$old" -v line="$line" '
+      { sub(/^ */, "") }
+      $0 == old { d = NR - line; if (d < 0) d = -d; if (d <= 30 && (best == "" || d < bestd)) { best = NR; bestd = d } }
+      END { if (best != "") print best }' "$dir/$file")
+    if [ -n "$moved" ]; then
       echo "mutants: $id $file:$line moved to line $moved"
       line=$moved
       text=$old
