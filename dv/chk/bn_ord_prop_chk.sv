@@ -217,8 +217,9 @@ bind bn_ord bn_ord_prop_chk #(
     .p_ready(p_out.ready),
     .p_sop(p_out.sop),
     .p_hdr(p_out.hdr),
-    .p_wait      (!rd_contain && p_out.ready && (u_rd_p.published != u_rd_p.fetched_q ||
-                  (u_rd_p.head_valid_q && (!u_rd_p.first || (u_rd_p.credit_ok && !u_rd_p.stopping))))),
+    .p_wait      (!rd_contain && p_out.ready && (u_rd_p.head_valid_q ?
+                  (!u_rd_p.first || (u_rd_p.credit_ok && !u_rd_p.stopping)) :
+                  (u_rd_p.published != u_rd_p.fetched_q))),
     .p_moved(u_rd_p.load || u_rd_p.head_done),
     .np_retire(u_rd_np.retire),
     .np_load(u_rd_np.load),
