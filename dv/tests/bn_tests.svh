@@ -83,6 +83,8 @@ class bn_tests #(
       "down_owed": test_down_owed();
       "l1_doorbell": test_l1_doorbell();
       "idle_gaps": test_idle_gaps();
+      "ro_cpl": test_ro_cpl();
+      "cpl_reg_mix": test_cpl_reg_mix();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1305,5 +1307,41 @@ class bn_tests #(
       void'(env.read(1, BAR2 + off(32'h1000 * (gap % 8)), 256, BAR_2));
       env.drain(4000);
     end
+  endtask
+
+  // Completion with RO set passes writes held at the transmit port
+  task test_ro_cpl();
+    bn_tlp tlp;
+    int unsigned cpls_out;
+    setup();
+    env.drain();
+    env.ctrl[1].tx_ready_pct[0] = 0;
+    cpls_out = env.ctrl[1].tx_first[CLS_CPL];
+    say("writes toward side B held at its transmit port");
+    for (int k = 0; k < 2; k++) void'(env.write(0, BAR2 + off(32'h2000 + 256 * k), 256, BAR_2));
+    cycles(100, 1);
+    say("side B reads side A with RO set, and the completion carries it back");
+    tlp = new();
+    tlp.make_request(1'b0, BAR2 + off(32'h3000), 64, env_t::SHARED_RID, env.take_tag(1), BAR_2);
+    tlp.set_attr(1'b0, 1'b1);
+    void'(env.send(1, tlp));
+    cycles(800, 1);
+    env.check(env.ctrl[1].tx_first[CLS_CPL] == cpls_out + 1,
+              "RO completion passed the writes held at the transmit port");
+    env.ctrl[1].tx_ready_pct[0] = 100;
+    env.drain();
+  endtask
+
+  // Register read responses and forwarded completions competing for one port
+  task test_cpl_reg_mix();
+    setup();
+    say("side A reads side B while it reads its own registers");
+    for (int k = 0; k < 16; k++) void'(env.read(0, BAR2 + off(512 * k), 512, BAR_2));
+    cycles(60, 0);
+    for (int k = 0; k < 48; k++) begin
+      void'(env.reg_read(0, REG_SPAD + 13'(4 * (k % 8))));
+      cycles(4, 0);
+    end
+    env.drain();
   endtask
 endclass
