@@ -59,7 +59,7 @@ $(COV_BUILD)/$(1)/$(2).dat: $(COV_BUILD)/$(1)/Vbn_tb_top
 	@rm -f $$@ $(COV_BUILD)/$(1)/$(2).result
 	@cd $(COV_BUILD)/$(1) && stdbuf -oL ./Vbn_tb_top \
 	  +TEST=$(subst +,$(dv_comma),$(4)) +SEED=$(3) +LIMIT_US=$(or $(DV_LIMIT_$(2)),$(DV_LIMIT_US)) \
-	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex $(DV_ARGS_$(2)) \
+	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex $(DV_ARGS_$(2)) $(DV_ARGS_$(1)_$(2)) \
 	  +verilator+coverage+file+$(2).dat > $(2).log 2>&1 || true
 	@for t in $(subst +, ,$(4)); do \
 	  if grep -q "^PASSED $$$$t$$$$" $(COV_BUILD)/$(1)/$(2).log; \
