@@ -89,7 +89,7 @@ targets are the requirements' figures.
 | 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.8% | `make test` (read_perf) |
 | Datapath clock enables at 10% load | active in under 15% of cycles | worst group 8.6% | `make test` (power) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (35 after the last completion) | `make test` (power, l1_reads) |
-| Top-level tests | all pass | 56 passed, 0 failed | `make test` (test-top) |
+| Top-level tests | all pass | 57 passed, 0 failed | `make test` (test-top) |
 | bn_npt unit tests | all pass | 62 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage of the RTL, test plan cover points | at least 90%, every cover point hit | 96.7% of lines, 97.3% of branches, 25 of 25 cover points hit | `make coverage` |
