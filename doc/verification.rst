@@ -256,7 +256,7 @@ above 90%, so the target passed.
 ========== ==================== ====================
 Figure     Shipped RTL          Target
 ========== ==================== ====================
-Lines      96.7% (811 of 839)   90%
+Lines      97.0% (814 of 839)   90%
 Branches   97.3% (677 of 696)   90%
 ========== ==================== ====================
 

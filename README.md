@@ -92,7 +92,7 @@ targets are the requirements' figures.
 | Top-level tests | all pass | 57 passed, 0 failed | `make test` (test-top) |
 | bn_npt unit tests | all pass | 62 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage of the RTL, test plan cover points | at least 90%, every cover point hit | 96.7% of lines, 97.3% of branches, 25 of 25 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, test plan cover points | at least 90%, every cover point hit | 97.0% of lines, 97.3% of branches, 25 of 25 cover points hit | `make coverage` |
 | Bounded proofs of bn_ord and bn_npt | all pass | 8 of 8 runs pass, depths 24 to 54 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
