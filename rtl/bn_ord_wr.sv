@@ -72,6 +72,7 @@ module bn_ord_wr
 
   logic beat_in_tlp_q;
   logic beat_take;
+  logic hdr_reserved;
   logic p_hdr_take;
   logic np_hdr_take;
   logic np_return;
@@ -118,10 +119,11 @@ module bn_ord_wr
   // admission waiting for it is ignored as well, to cover admissions lost to a reset.
   assign p_hdr_open = (p_open_q != '0);
   assign np_hdr_open = (np_open_q != '0);
-  assign p_hdr_take = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_P) && p_hdr_open;
-  assign np_hdr_take = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_NP) && np_hdr_open &&
+  assign hdr_reserved = !rst && hdr_valid && !meta.no_resv;
+  assign p_hdr_take = hdr_reserved && (meta.cls == CLS_P) && p_hdr_open;
+  assign np_hdr_take = hdr_reserved && (meta.cls == CLS_NP) && np_hdr_open &&
       (meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
-  assign np_return = !rst && hdr_valid && !meta.no_resv && (meta.cls == CLS_NP) && np_hdr_open &&
+  assign np_return = hdr_reserved && (meta.cls == CLS_NP) && np_hdr_open &&
       !(meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
   assign p_write = p_hdr_take && (meta.route == ROUTE_FWD || meta.route == ROUTE_INT);
 
