@@ -359,6 +359,15 @@ credits of its class. A memory read needs one non-posted header credit and no
 data credit. Credits are consumed in the cycle the first beat is taken.
 Operations between the two register files use no link credits.
 
+The bridge's consumed counters start from zero after a reset of side x, even
+when x's link stayed up, because the bridge cannot know which of its earlier
+TLPs the link partner has already returned credits for. The controller must
+therefore present limits counted from the same origin: while ``x_rst_n`` is
+low, it restarts its limit counters at the credits currently available, as it
+does when the link goes down. A controller that keeps advancing its limits
+across a reset of the bridge alone can leave the limit more than 2^(W-1)
+ahead of the consumed count, and the port then never starts another TLP.
+
 Link state, L1 permit and wake
 ------------------------------
 
