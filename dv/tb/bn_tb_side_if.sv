@@ -14,6 +14,9 @@ interface bn_tb_side_if #(
 
   logic                   rst_n;
 
+  // Clock run control, cleared by a test to stop the clock low
+  logic                   clk_run = 1'b1;
+
   // Receive stream
   logic [      HDR_W-1:0] rx_hdr;
   logic [     DATA_W-1:0] rx_data;

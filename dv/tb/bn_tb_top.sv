@@ -11,7 +11,7 @@ module bn_tb_top
     parameter logic [23:0] CPL_TIMEOUT_RESET = 24'h089544
 );
 
-  // Clocks with settable periods
+  // Clocks with settable periods, each stopped low while its clk_run is low
   logic a_clk;
   logic b_clk;
   real  a_period_ns;
@@ -23,13 +23,19 @@ module bn_tb_top
     if (!$value$plusargs("A_PERIOD_NS=%f", a_period_ns)) a_period_ns = 2.222;
     if (!$value$plusargs("B_PERIOD_NS=%f", b_period_ns)) b_period_ns = 2.222;
     a_clk = 1'b0;
-    forever #(a_period_ns / 2.0) a_clk = ~a_clk;
+    forever begin
+      #(a_period_ns / 2.0);
+      if (a_clk || side_a.clk_run) a_clk = ~a_clk;
+    end
   end
 
   initial begin
     b_clk = 1'b0;
     #0.7;
-    forever #(b_period_ns / 2.0) b_clk = ~b_clk;
+    forever begin
+      #(b_period_ns / 2.0);
+      if (b_clk || side_b.clk_run) b_clk = ~b_clk;
+    end
   end
   /* verilator lint_on ZERODLY */
 
