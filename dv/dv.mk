@@ -34,10 +34,13 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   peer:46:peer_reads_full+bme_clear+msix l1:48:l1_doorbell gaps:49:idle_gaps \
   ro_cpl:51:ro_cpl+cpl_reg_mix stopped:52:stopped_clock power_mixed:53:power_mixed \
   reset_first:54:reset_first_cycle held_edge:55:reset_held_edge \
-  down_drain:56:down_drain
+  down_drain:56:down_drain reset_skew:57:reset_first_cycle+reset_held_edge \
+  l1_offsets:58:l1_every_offset
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
-DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads
-DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads
+DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
+  reset_first:54:reset_first_cycle+reset_held_edge
+DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
+  reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 
 # The throughput and read tests run with the clocks 0.5% apart
@@ -50,6 +53,7 @@ DV_ARGS_read_perf := $(DV_SKEW_AB)
 DV_ARGS_tags_busy := $(DV_SKEW_AB)
 DV_ARGS_link := $(DV_SKEW_AB)
 DV_ARGS_ido_fast := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.222
+DV_ARGS_reset_skew := $(DV_SKEW_AB)
 DV_ARGS_plain_sweep := +NO_READ_WAIT
 DV_ARGS_plain_timeout_reset := +NO_READ_WAIT
 

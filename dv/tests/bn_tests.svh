@@ -90,6 +90,7 @@ class bn_tests #(
       "reset_first_cycle": test_reset_first_cycle();
       "reset_held_edge": test_reset_held_edge();
       "down_drain": test_down_drain();
+      "l1_every_offset": test_l1_every_offset();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1372,6 +1373,11 @@ class bn_tests #(
         while (port_watch_on) begin
           @(posedge env.ctrl[1-x].vif.clk);
           port_watch_samples++;
+          if (port_watch_samples % 500 == 0)
+            say($sformatf("side %0d receive readies P NP Cpl %0b%0b%0b, %0d TLPs taken, %0d waiting",
+                          1 - x, env.ctrl[1-x].vif.rx_p_ready, env.ctrl[1-x].vif.rx_np_ready,
+                          env.ctrl[1-x].vif.rx_cpl_ready, env.ctrl[1-x].rx_taken,
+                          env.ctrl[1-x].rx_queue.size() + env.ctrl[1-x].rx_presenting));
           if (port_outputs_high(x)) begin
             if (port_watch_high == 0)
               say($sformatf(
@@ -1528,7 +1534,8 @@ class bn_tests #(
     cycles(30, s);
   endtask
 
-  // Present a TLP at side y in its next cycle, withdrawing a first beat not yet taken
+  // Present a TLP at side y in its next cycle. A first beat not yet taken is withdrawn and
+  // presented again right after it.
   int unsigned present_cycle[2];
 
   function void present_next(int y, bn_tlp tlp);
@@ -1536,6 +1543,7 @@ class bn_tests #(
     if (env.ctrl[y].rx_presenting && env.ctrl[y].rx_beat == 0) begin
       say($sformatf("side %0d withdraws %s", y, env.ctrl[y].rx_cur.describe()));
       env.ctrl[y].abort_rx();
+      env.ctrl[y].rx_queue.push_front(env.ctrl[y].rx_cur);
     end
     env.ctrl[y].rx_queue.push_front(tlp);
   endfunction
@@ -1634,6 +1642,10 @@ class bn_tests #(
     pred = env.reg_read(y, REG_STATUS);
     env.check(pred.out.payload[0][2], "model expects STATUS.PEER_DOWN set");
     settle(y, 4000);
+    env.check(env.ctrl[y].rx_idle(), $sformatf(
+              "side %0d took every TLP toward the side in reset (%0d left, readies P %0b NP %0b)",
+              y, env.ctrl[y].rx_queue.size() + env.ctrl[y].rx_presenting,
+              env.ctrl[y].vif.rx_p_ready, env.ctrl[y].vif.rx_np_ready));
     void'(env.reg_read_expect(y, REG_CNT_PEER_DROP, drops));
     settle(y, 2000);
     env.check(env.last_reg_value(y) == drops, $sformatf(
@@ -1757,15 +1769,17 @@ class bn_tests #(
       setup();
     end
 
-    // Stop each side in turn while the other one sends
-    for (int round = 0; round < 2; round++) begin
-      x = 1 - round;
-      y = round;
+    // Stop each side in turn while the other one sends, at once or two edges after the reset
+    for (int round = 0; round < 4; round++) begin
+      int unsigned edges;
+      x = round < 2 ? 1 : 0;
+      y = 1 - x;
+      edges = round % 2 == 0 ? 0 : 2;
       setup();
-      say($sformatf("side %0d reset, then its clock stops", x));
+      say($sformatf("side %0d reset, then its clock stops after %0d edges", x, edges));
       env.ctrl[x].vif.rst_n = 1'b0;
       env.ctrl[x].abort_rx();
-      cycles(1 + round, x);
+      cycles(edges, x);
       env.ctrl[x].vif.clk_run = 1'b0;
       restart_credits(x);
       env.model.side[x].reset();
@@ -2226,5 +2240,60 @@ class bn_tests #(
     end
     env.drain();
     env.check(env.sb.pending() == 0, "traffic after the link returned is exact");
+  endtask
+
+  // Doorbell, write and completion toward a side at every cycle offset of its L1 entry
+  task test_l1_every_offset();
+    int unsigned vectors_before;
+    int unsigned cpls_out;
+    int unsigned waited;
+    int unsigned entered;
+    bit l1_seen;
+    int x;
+    int y;
+    setup();
+    entered = 0;
+    for (int round = 0; round < 2; round++) begin
+      x = 1 - round;
+      y = round;
+      env.ctrl[x].l1_entry_delay = 48;
+      env.completer_latency[y] = 10.0;
+      for (int d = 0; d <= 48; d++) begin
+        say($sformatf("doorbell, write and read %0d cycles into side %0d's L1 entry", d, x));
+        env.ctrl[x].l1_enable = 1'b1;
+        waited = 0;
+        while (!env.ctrl[x].l1_entering && env.ctrl[x].link == LINK_L0 && waited < 2000) begin
+          cycles(1, x);
+          waited++;
+        end
+        env.check(env.ctrl[x].l1_entering, $sformatf("side %0d started its L1 entry", x));
+        cycles(d, x);
+        vectors_before = env.vector_count(x, 6);
+        cpls_out = env.ctrl[x].tx_first[CLS_CPL];
+        void'(env.read(x, BAR2 + off(64 * d), 64, BAR_2));
+        void'(env.write(y, BAR2 + off(512 * d), 256, BAR_2));
+        env.reg_write(y, REG_PEER_DB_SET, 32'h0000_0040);
+        waited  = 0;
+        l1_seen = 1'b0;
+        while ((env.vector_count(x, 6) == vectors_before
+                || env.ctrl[x].tx_first[CLS_CPL] == cpls_out) && waited < 3000) begin
+          cycles(1, x);
+          waited++;
+          if (env.ctrl[x].link == LINK_L1) l1_seen = 1'b1;
+        end
+        if (l1_seen) entered++;
+        env.check(env.vector_count(x, 6) == vectors_before + 1 &&
+                  env.ctrl[x].tx_first[CLS_CPL] == cpls_out + 1, $sformatf(
+                  "doorbell vector and completion delivered to side %0d, %0d cycles later", x,
+                  waited));
+        env.ctrl[x].l1_enable = 1'b0;
+        env.drain(4000);
+        env.reg_write(x, REG_DB_STATUS, 32'h0000_0040);
+        env.drain();
+      end
+      env.ctrl[x].l1_entry_delay = 16;
+      env.completer_latency[y] = 200.0;
+    end
+    say($sformatf("the link reached L1 with work pending at %0d of 98 offsets", entered));
   endtask
 endclass
