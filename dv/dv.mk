@@ -9,8 +9,17 @@ DV_TB_FILES := dv/tb/bn_tb_side_if.sv dv/tb/bn_tb_pkg.sv
 DV_TB_DEPS := $(DV_TB_FILES) $(wildcard dv/tb/*.svh dv/tests/*.svh) dv/tb/bn_tb_top.sv
 DV_CHK_FILES = $(wildcard rtl/bn_*_chk.sv) dv/chk/bn_ord_prop_chk.sv dv/chk/bn_npt_prop_chk.sv
 DV_VERILATOR := verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal \
-  -Wno-lint -Wno-style -O2 -MAKEFLAGS OPT_FAST=-O2 --x-assign unique --x-initial unique -y rtl \
+  -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique -y rtl \
   -Irtl -Idv/tb -Idv/tests
+
+# Every build carries line, branch and user coverage and the test plan's cover
+# points, so make coverage reads the data files of the test-top runs
+DV_COVERAGE := --coverage-line --coverage-user
+DV_COV_FILES := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
+
+# Build the C++ of the sweep builds without optimization, because their runs are short
+DV_CXX_FAST := -MAKEFLAGS OPT_FAST=-O2
+DV_CXX_SHORT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Parameter sets, each a separate build. The small and large builds sweep the
 # tag, segment and requester-ID counts together. Every build but plain shortens
@@ -23,6 +32,10 @@ DV_PARAMS_default := $(DV_FAST_TIMEOUT)
 DV_PARAMS_small := -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8 $(DV_FAST_TIMEOUT)
 DV_PARAMS_large := -GNUM_TAGS=128 -GNUM_SEGS=64 -GNUM_RIDS=64 $(DV_FAST_TIMEOUT)
 DV_PARAMS_plain :=
+DV_CXX_default := $(DV_CXX_FAST)
+DV_CXX_small := $(DV_CXX_SHORT)
+DV_CXX_large := $(DV_CXX_SHORT)
+DV_CXX_plain := $(DV_CXX_SHORT)
 
 # Simulations of each build as name:seed:tests, tests joined by +
 DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:power \
@@ -60,7 +73,7 @@ DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \
 
 test-top:
 	@mkdir -p $(DV_BUILD)
-	@rm -f $(DV_RESULTS)
+	@rm -f $(DV_RESULTS) $(DV_RESULTS:.result=.dat)
 	@echo "test-top: $(words $(DV_RESULTS)) simulations in $(words $(DV_CONFIGS)) builds, $(DV_JOBS) jobs"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(DV_JOBS) dv-results
 	@grep -h '^MEASURE' $(DV_BUILD)/*/*.log 2>/dev/null | sort || true
@@ -82,18 +95,20 @@ $(DV_BUILD)/ref/ref_xlat.result: $(DV_BUILD)/ref/Vbn_tb_ref_check
 
 # One Verilator build per parameter set
 define DV_BUILD_RULE
-$(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES)
+$(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES) $(DV_COV_FILES)
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "build $(1)"
-	@$(DV_VERILATOR) --top-module bn_tb_top $(DV_PARAMS_$(1)) --Mdir $$(@D) $(RTL_FILES) \
-	  $$(DV_CHK_FILES) $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
+	@$(DV_VERILATOR) $(DV_COVERAGE) $(DV_CXX_$(1)) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
+	  --Mdir $$(@D) dv/coverage/bn_cov.vlt $(RTL_FILES) $$(DV_CHK_FILES) dv/coverage/bn_cov.sv \
+	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
 	  || echo "build $(1) failed, see $$(@D)/build.log"
 endef
 
 # One simulation per run
 define DV_RUN_RULE
-$(DV_BUILD)/$(1)/$(2).result: $(DV_BUILD)/$(1)/Vbn_tb_top
+$(DV_BUILD)/$(1)/$(2).result: $(DV_BUILD)/$(1)/Vbn_tb_top dv/dv.mk dv/tests/run_sim.sh \
+  dv/tests/cases/xlat_vectors.hex
 	@echo "run $(1) $(2) seed $(3): $(subst +, ,$(4))"
 	@dv/tests/run_sim.sh $(DV_BUILD)/$(1) $(1) $(2) $(3) $(subst +,$(dv_comma),$(4)) \
 	  $(or $(DV_LIMIT_$(2)),$(DV_LIMIT_US)) +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex \

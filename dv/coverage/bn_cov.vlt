@@ -1,7 +1,23 @@
 `verilator_config
 
-// Coverage exclusions. Each one has its reason above it, and the text after "match:" is
-// expected on its first line, so the report fails once the source has moved.
+// Coverage exclusions. Each group has its reason above it. A line range also has the text
+// expected on its first line after "match:", so the report fails once the source has moved.
+
+// The testbenches, their tests and property checkers are not part of the design.
+coverage_off -file "*dv/tb/*"
+coverage_off -file "*dv/tests/*"
+coverage_off -file "*dv/unit/*"
+coverage_off -file "*dv/chk/*"
+
+// The cover checkers only feed their cover points, which are user points and stay counted.
+coverage_off -file "*dv/coverage/*"
+
+// The assertion checkers bound into the units are not part of the design. Their cover
+// properties are user points and stay counted.
+coverage_off -file "*rtl/*_chk.sv"
+
+// The mailbox and semaphore classes of Verilator's own std package serve the testbench.
+coverage_off -file "*verilated_std.sv"
 
 // Coverage in Verilator 5.052 never counts an if or case arm of a function that returns,
 // so these arms of hdr_left read 0 however often they run.

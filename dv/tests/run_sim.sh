@@ -13,13 +13,14 @@ shift 6
 
 log=$dir/$run.log
 result=$dir/$run.result
-rm -f "$result"
+rm -f "$result" "$dir/$run.dat"
 
-# Run the simulation
+# Run the simulation, which also writes its coverage data
 status=0
 if [ -x "$dir/Vbn_tb_top" ]; then
   (cd "$dir" && timeout 900 stdbuf -oL ./Vbn_tb_top +TEST="$tests" +SEED="$seed" \
-    +LIMIT_US="$limit" +verilator+error+limit+100000 "$@" > "$run.log" 2>&1)
+    +LIMIT_US="$limit" +verilator+error+limit+100000 +verilator+coverage+file+"$run.dat" \
+    "$@" > "$run.log" 2>&1)
   status=$?
 else
   echo "no simulator for $config, see $dir/build.log" > "$log"
