@@ -4,6 +4,13 @@ SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR := /tmp
 
+# Cache the C++ compiles of Verilator builds in the build folder, when ccache is installed
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 RTL_FILES := $(shell sed 's/\#.*//' rtl/bn_top.f)
 LINT_CONFIGS := default small large
 LINT_PARAMS_default :=
