@@ -10,7 +10,7 @@ COV_DATA := $(COV_TOP_RESULTS:.result=.dat) $(NPT_UNIT_LOGS:.log=.dat)
 .PHONY: coverage cov-runs
 
 # Reuse the runs of a test-top or test-npt started in the same make, and never run beside them
-coverage: | $(filter test test-top test-npt,$(MAKECMDGOALS))
+coverage: | $(filter all test test-top test-npt,$(MAKECMDGOALS))
 	@mkdir -p $(COV_BUILD)
 	@rm -f $(COV_BUILD)/merged.dat $(COV_BUILD)/summary.txt $(COV_BUILD)/user.dat
 	@python3 dv/coverage/cov_report.py --exclusions dv/coverage/bn_cov.vlt
