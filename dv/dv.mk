@@ -17,9 +17,9 @@ DV_VERILATOR := verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -W
 DV_COVERAGE := --coverage-line --coverage-user
 DV_COV_FILES := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
 
-# Build the C++ of the sweep builds without optimization, because their runs are short
-DV_CXX_FAST := -MAKEFLAGS OPT_FAST=-O2
-DV_CXX_SHORT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Build the C++ without optimization. Every run takes seconds, while an optimized
+# build with coverage takes several times as long as an unoptimized one.
+DV_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Parameter sets, each a separate build. The small and large builds sweep the
 # tag, segment and requester-ID counts together. Every build but plain shortens
@@ -32,10 +32,6 @@ DV_PARAMS_default := $(DV_FAST_TIMEOUT)
 DV_PARAMS_small := -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8 $(DV_FAST_TIMEOUT)
 DV_PARAMS_large := -GNUM_TAGS=128 -GNUM_SEGS=64 -GNUM_RIDS=64 $(DV_FAST_TIMEOUT)
 DV_PARAMS_plain :=
-DV_CXX_default := $(DV_CXX_FAST)
-DV_CXX_small := $(DV_CXX_SHORT)
-DV_CXX_large := $(DV_CXX_SHORT)
-DV_CXX_plain := $(DV_CXX_SHORT)
 
 # Simulations of each build as name:seed:tests, tests joined by +
 DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:power \
@@ -85,7 +81,7 @@ dv-results: $(DV_RESULTS)
 $(DV_BUILD)/ref/Vbn_tb_ref_check: $(DV_TB_DEPS) dv/tb/bn_tb_ref_check.sv dv/tests/cases/xlat_vectors.hex
 	@mkdir -p $(@D)
 	@echo "build ref"
-	@$(DV_VERILATOR) --top-module bn_tb_ref_check --Mdir $(@D) rtl/bn_pkg.sv $(DV_TB_FILES) \
+	@$(DV_VERILATOR) $(DV_CXX) --top-module bn_tb_ref_check --Mdir $(@D) rtl/bn_pkg.sv $(DV_TB_FILES) \
 	  dv/tb/bn_tb_ref_check.sv > $(@D)/build.log 2>&1 || echo "build ref failed, see $(@D)/build.log"
 
 $(DV_BUILD)/ref/ref_xlat.result: $(DV_BUILD)/ref/Vbn_tb_ref_check
@@ -99,7 +95,7 @@ $(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES) $(DV_CO
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "build $(1)"
-	@$(DV_VERILATOR) $(DV_COVERAGE) $(DV_CXX_$(1)) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
+	@$(DV_VERILATOR) $(DV_COVERAGE) $(DV_CXX) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
 	  --Mdir $$(@D) dv/coverage/bn_cov.vlt $(RTL_FILES) $$(DV_CHK_FILES) dv/coverage/bn_cov.sv \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
 	  || echo "build $(1) failed, see $$(@D)/build.log"
