@@ -74,8 +74,8 @@ def read_summary(path):
     return figures
 
 
-# Sum the hits of every cover point in a data file written with --filter-type user
-def read_user_points(path):
+# Sum the hits of each cover point of one source file, in a data file written with --filter-type user
+def read_user_points(path, source):
     hits = {}
     with open(path, encoding="latin-1") as data:
         if not data.readline().startswith("# SystemC::Coverage"):
@@ -87,7 +87,8 @@ def read_user_points(path):
             fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
             if fields.get("t") != "user" or "o" not in fields:
                 raise ValueError(f"{path}:{number}: not a named user point")
-            hits[fields["o"]] = hits.get(fields["o"], 0) + int(match.group(2))
+            if fields.get("f") == source:
+                hits[fields["o"]] = hits.get(fields["o"], 0) + int(match.group(2))
     return hits
 
 
@@ -127,7 +128,7 @@ def main():
             failures.append(f"{kind} coverage {100.0 * hit / total:.1f}% is under {TARGET:.0f}%")
 
     # Look up each cover point of the test plan
-    hits = read_user_points(args.user)
+    hits = read_user_points(args.user, args.covers)
     names = plan_covers(args.covers)
     print(f"\n{'cover point':<30} {'hits':>10}")
     for name in names:
