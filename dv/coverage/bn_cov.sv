@@ -398,13 +398,14 @@ bind bn_tx bn_cov_tx u_cov (
 );
 
 `ifdef VERILATOR
-// Let a failing test end like a passing one
-// A $fatal or a failed assertion would otherwise exit before the coverage data is written,
-// and the run would lose everything it had covered. The runs still stop at the first failure.
+// Let a failing top-level run end like a passing one
+// The closing $fatal of a run with a failed test would otherwise exit before the coverage
+// data is written, and tests of the known-issue list fail by design. The unit testbench
+// relies on $fatal stopping it at once, so it keeps the default and a failing unit run
+// writes no data.
 module bn_cov_keep;
   initial $c("Verilated::threadContextp()->fatalOnError(false);");
 endmodule
 
 bind bn_tb_top bn_cov_keep u_cov_keep ();
-bind tb_npt bn_cov_keep u_cov_keep ();
 `endif
