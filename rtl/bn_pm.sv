@@ -81,8 +81,9 @@ module bn_pm
   assign hyst_met  = idle_count_q >= hyst_cycles;
 
   // Grant L1
-  // The permit drops in the cycle that work appears, without waiting for the counter.
-  assign l1_permit = idle_run && hyst_met;
+  // The permit drops in the cycle that work appears, without waiting for the counter. It is also
+  // gated by the reset itself, because a side whose clock has not run holds no reset state.
+  assign l1_permit = !rst && idle_run && hyst_met;
 
   // Request wake
   // Work that arrives while the controller is still entering L1 reads as L0 here, so the
@@ -97,7 +98,7 @@ module bn_pm
     end
   end
 
-  assign wake = (link != LINK_L0) && (wake_q || ((link == LINK_L1) && pending));
+  assign wake = !rst && (link != LINK_L0) && (wake_q || ((link == LINK_L1) && pending));
 
   // Contain a link down
   always_ff @(posedge clk) begin

@@ -64,6 +64,15 @@ module bn_pm_chk
   assert property (@(posedge clk) disable iff (rst) (egr_req == '0) |-> !egr_en)
   else $error("bn_pm: egress enable high without a request");
 
+  // Check the outputs in reset
+  a_permit_reset :
+  assert property (@(posedge clk) rst |-> !l1_permit)
+  else $error("bn_pm: L1 permit during reset");
+
+  a_wake_reset :
+  assert property (@(posedge clk) rst |-> !wake)
+  else $error("bn_pm: wake during reset");
+
   // Check the L1 permit
   a_permit_busy :
   assert property (@(posedge clk) disable iff (rst) l1_permit |-> (busy == '0))
