@@ -71,6 +71,7 @@ module bn_npt_fv
       .clk_ing       (clk),
       .clk_egr       (clk),
       .regs_cfg      (regs_cfg),
+      .func_id       (16'h0100),
       .link_contain  (link_contain),
       .requester_down(1'b0),
       .alloc         (alloc),

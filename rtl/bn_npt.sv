@@ -15,6 +15,7 @@ module bn_npt
     input logic clk_egr,
 
     bn_cfg_if.user regs_cfg,
+    input logic [15:0] func_id,
     input logic link_contain,
     input logic requester_down,
 
@@ -142,6 +143,7 @@ module bn_npt
       .tick            (tick),
       .link_contain    (link_contain),
       .requester_down  (requester_down),
+      .func_id         (func_id),
       .alloc           (alloc),
       .refuse_space    (refuse_space),
       .refuse_take     (refuse_take),

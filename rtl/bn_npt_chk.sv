@@ -14,6 +14,7 @@ module bn_npt_chk
     input logic rst,
     input logic requester_down,
     input logic link_contain,
+    input logic [15:0] func_id,
 
     // Ports
     input logic alloc_valid,
@@ -44,6 +45,8 @@ module bn_npt_chk
     input logic update_valid,
     input logic update_end,
     input logic [TAG_W-1:0] update_tag,
+    input logic timeout_valid,
+    input logic [HDR_W-1:0] timeout_hdr,
 
     // Buffer
     input logic [LINE_CNT_W-1:0] claim,
@@ -63,6 +66,7 @@ module bn_npt_chk
   // Encoding of the tag states in the table
   localparam logic [2:0] STATE_FREE = 3'd0;
   localparam logic [2:0] STATE_BUSY = 3'd1;
+  localparam logic [2:0] STATE_OWED = 3'd3;
 
   logic [2:0] state[NUM_TAGS];
   int unsigned reserved_lines;
@@ -71,6 +75,8 @@ module bn_npt_chk
   int unsigned busy_tags;
   logic grant;
   logic out_mid_q;
+  logic [15:0] timeout_req_id;
+  logic [9:0] timeout_tag;
 
   // Unpack the states, streamed with tag 0 first
   always_comb begin
@@ -148,6 +154,15 @@ module bn_npt_chk
   a_flush_all :
   assert property (@(posedge clk) disable iff (rst) link_contain && !grant |=> busy_tags == 0);
 
+  // A timeout is reported with the IDs of the read on the link, and only for an owed tag
+  assign timeout_req_id = cpl_req_id(timeout_hdr);
+  assign timeout_tag = cpl_tag(timeout_hdr);
+
+  a_timeout_ids :
+  assert property (@(posedge clk) disable iff (rst)
+      timeout_valid |-> (timeout_req_id == func_id) && (int'(timeout_tag) < int'(NUM_TAGS)) &&
+      (state[TAG_W'(timeout_tag)] == STATE_OWED));
+
   a_no_grant_quarantine :
   assert property (@(posedge clk) disable iff (rst) quarantine |-> !grant);
 
@@ -190,6 +205,7 @@ bind bn_npt bn_npt_chk #(
     .rst           (rst),
     .requester_down(requester_down),
     .link_contain  (link_contain),
+    .func_id       (func_id),
     .alloc_valid   (alloc.valid),
     .alloc_ready   (alloc.ready),
     .alloc_refuse  (alloc.refuse),
@@ -216,6 +232,8 @@ bind bn_npt bn_npt_chk #(
     .update_valid  (update_valid),
     .update_end    (update_end),
     .update_tag    (update_tag),
+    .timeout_valid (timeout_valid),
+    .timeout_hdr   (timeout_hdr),
     .claim         (u_ingress.claim_q),
     .line_wp       (u_ingress.line_wp_q),
     .line_rp       (u_drain.line_rp_q),

@@ -17,6 +17,7 @@ module bn_npt_tags
     input logic tick,
     input logic link_contain,
     input logic requester_down,
+    input logic [15:0] func_id,
 
     // Allocation
     bn_npt_alloc_if.npt alloc,
@@ -360,8 +361,9 @@ module bn_npt_tags
     end
   end
 
+  // Report a timeout with the requester ID and tag that the read carried on this side's link
   assign timeout_valid = e2_valid_q && !cause_ur_q[e2_tag_q];
-  assign timeout_hdr = synth_header(e2_tag_q);
+  assign timeout_hdr = cpl_with_ids(synth_header(e2_tag_q), 16'd0, func_id, 10'(e2_tag_q));
 
   // Free list, refilled by ended tags and by tags leaving quarantine
   assign end_push = update_valid && update_end;

@@ -70,6 +70,7 @@ module tb_npt
       .clk_ing       (clk_ing),
       .clk_egr       (clk_egr),
       .regs_cfg      (cfg.user),
+      .func_id       (BRIDGE_ID),
       .link_contain  (link_contain),
       .requester_down(requester_down),
       .alloc         (alloc.npt),
@@ -144,6 +145,9 @@ module tb_npt
   int expect_timeout = 0;
   int seen_unexp;
   int seen_timeout;
+  int modeled_timeouts;
+  int expect_timeout_tags[int];
+  int seen_timeout_tags[int];
   int errors = 0;
   int passed = 0;
   int failed = 0;
@@ -359,6 +363,9 @@ module tb_npt
         end else if (err.kind == ERR_CPL_TIMEOUT) begin
           seen_timeout++;
           if (cpl_status(err.hdr) != CPL_CA) fail("timeout report without its Completer Abort");
+          if (cpl_req_id(err.hdr) != BRIDGE_ID) fail("timeout report without the bridge ID");
+          if (int'(cpl_tag(err.hdr)) >= int'(NUM_TAGS)) fail("timeout report without a bridge tag");
+          seen_timeout_tags[int'(cpl_tag(err.hdr))]++;
         end else begin
           fail($sformatf("unexpected error kind %0d", err.kind));
         end
@@ -643,7 +650,11 @@ module tb_npt
     read_t   read;
     expect_t exp;
     read = reads[serial];
-    if (timeout) expect_timeout++;
+    if (timeout) begin
+      expect_timeout++;
+      modeled_timeouts++;
+      expect_timeout_tags[read.bridge_tag]++;
+    end
     if (!read.orphan) begin
       exp =
           synth_expect(status, read.remaining, read.first_byte + read.bytes - read.remaining, read);
@@ -683,6 +694,17 @@ module tb_npt
       fail($sformatf("%0d unexpected-completion reports, expected %0d", seen_unexp, expect_unexp));
     if (seen_timeout != expect_timeout)
       fail($sformatf("%0d timeout reports, expected %0d", seen_timeout, expect_timeout));
+
+    // Compare the tags only where every timeout was predicted read by read
+    if (modeled_timeouts != expect_timeout) return;
+    foreach (expect_timeout_tags[tag]) begin
+      if (!seen_timeout_tags.exists(tag) || seen_timeout_tags[tag] != expect_timeout_tags[tag])
+        fail($sformatf("timeout reports of bridge tag %0d differ from the model", tag));
+    end
+    foreach (seen_timeout_tags[tag]) begin
+      if (!expect_timeout_tags.exists(tag))
+        fail($sformatf("timeout report of bridge tag %0d, which never timed out", tag));
+    end
   endtask
 
   // Reset the tracker and the model, then wait out the post-reset quarantine
@@ -729,6 +751,9 @@ module tb_npt
     expect_timeout = 0;
     seen_unexp = 0;
     seen_timeout = 0;
+    modeled_timeouts = 0;
+    expect_timeout_tags.delete();
+    seen_timeout_tags.delete();
     out_ready_pct = 100;
     prescale_r = 24'd1024;
     reset_dut();
