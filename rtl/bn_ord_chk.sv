@@ -45,6 +45,7 @@ module bn_ord_chk
     input logic      [     CD_CW-1:0] cpl_beat_used,
     input logic                       npt_valid,
     input logic                       npt_ready,
+    input logic                       npt_sop,
     input logic                       regs_valid,
     input logic                       regs_ready,
     input logic                       p_data_we,
@@ -159,8 +160,11 @@ module bn_ord_chk
       hdr_valid && hdr_cls == CLS_P && p_open == '0);
 
   // Producers hold a presented completion beat
+  // The tracker withdraws a first beat when the requester leaves, which its own checker allows,
+  // so only the later beats of its completions are checked here.
   a_npt_hold :
-  assert property (@(posedge wr_clk) disable iff (wr_rst) npt_valid && !npt_ready |=> npt_valid);
+  assert property (@(posedge wr_clk) disable iff (wr_rst)
+      npt_valid && !npt_ready && !npt_sop |=> npt_valid);
 
   a_regs_hold :
   assert property (@(posedge wr_clk) disable iff (wr_rst) regs_valid && !regs_ready |=> regs_valid);
@@ -486,6 +490,7 @@ bind bn_ord bn_ord_chk #(
     .cpl_beat_used    (u_wr_cpl.beat_used_q),
     .npt_valid        (cpl_npt.valid),
     .npt_ready        (cpl_npt.ready),
+    .npt_sop          (cpl_npt.sop),
     .regs_valid       (cpl_regs.valid),
     .regs_ready       (cpl_regs.ready),
     .p_data_we        (p_data_we),
