@@ -88,6 +88,7 @@ module bn_ord_chk
     input logic                alloc_ready,
     input logic                alloc_refuse,
     input logic [   HDR_W-1:0] alloc_hdr,
+    input logic                np_refuse_now,
     input logic                p_sent,
     input logic                rd_drop,
     input logic                p_data_re,
@@ -323,13 +324,20 @@ module bn_ord_chk
       cpl_dw_count
   ));
 
+  // A waiting tag request holds, except that it turns into a refusal once refusing starts
   a_alloc_hold :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
       alloc_valid && !alloc_ready |=> alloc_valid && $stable(
       alloc_hdr
-  ) && $stable(
+  ) && ($stable(
       alloc_refuse
-  ));
+  ) || (alloc_refuse && $past(
+      np_refuse_now
+  ))));
+
+  a_alloc_refused :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
+      alloc_valid && !alloc_ready && np_refuse_now |=> alloc_valid && alloc_refuse);
 
   // Framing of the multi-beat streams
   logic p_in_tlp_q;
@@ -531,6 +539,7 @@ bind bn_ord bn_ord_chk #(
     .alloc_ready      (alloc.ready),
     .alloc_refuse     (alloc.refuse),
     .alloc_hdr        (alloc.hdr),
+    .np_refuse_now    (u_rd_np.refuse_now),
     .p_sent           (egr.p_sent),
     .rd_drop          (rd_drop),
     .p_data_re        (p_data_re),

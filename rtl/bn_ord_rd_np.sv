@@ -122,6 +122,10 @@ module bn_ord_rd_np
       end else if (start_alloc) begin
         state_q  <= NP_ALLOC;
         refuse_q <= refuse_now;
+      end else if (state_q == NP_ALLOC && refuse_now) begin
+        // Refuse a read still waiting for a tag, because the tags of a link that went down
+        // stay quarantined for longer than containment may take.
+        refuse_q <= 1'b1;
       end
 
       if (requester_down && !requester_down_q) begin
