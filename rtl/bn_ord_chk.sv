@@ -89,6 +89,7 @@ module bn_ord_chk
     input logic                alloc_refuse,
     input logic [   HDR_W-1:0] alloc_hdr,
     input logic                np_refuse_now,
+    input logic                np_discarding,
     input logic                p_sent,
     input logic                rd_drop,
     input logic                p_data_re,
@@ -324,16 +325,20 @@ module bn_ord_chk
       cpl_dw_count
   ));
 
-  // A waiting tag request holds, except that it turns into a refusal once refusing starts
+  // A waiting tag request holds, except that it turns into a refusal once refusing starts and
+  // is withdrawn when its requester went down
   a_alloc_hold :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
-      alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc_valid && !alloc_ready |=> np_discarding || (alloc_valid && $stable(
       alloc_hdr
   ) && ($stable(
       alloc_refuse
   ) || (alloc_refuse && $past(
       np_refuse_now
-  ))));
+  )))));
+
+  a_alloc_discard :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run) np_discarding |-> !alloc_valid);
 
   a_alloc_refused :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
@@ -540,6 +545,7 @@ bind bn_ord bn_ord_chk #(
     .alloc_refuse     (alloc.refuse),
     .alloc_hdr        (alloc.hdr),
     .np_refuse_now    (u_rd_np.refuse_now),
+    .np_discarding    (u_rd_np.discard_left_q != '0),
     .p_sent           (egr.p_sent),
     .rd_drop          (rd_drop),
     .p_data_re        (p_data_re),

@@ -79,16 +79,17 @@ module bn_ord_rd_np
   assign head_internal = (head_meta.route == ROUTE_INT);
   assign refuse_now = contain || !bus_master_en;
 
-  // Discard entries queued when the requester side went down
-  assign discard = (state_q == NP_HEAD) && (discard_left_q != '0);
+  // Discard entries queued when the requester side went down, withdrawing a tag request so that
+  // no tag is granted to a read that is never sent
+  assign discard = (state_q == NP_HEAD || state_q == NP_ALLOC) && (discard_left_q != '0);
 
   // Start an internal read on a peer slot, a forwarded one on a tag grant
   assign start_int = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
       !out_valid_q && head_internal && slot_avail;
   assign start_alloc = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
       !out_valid_q && !head_internal && (refuse_now || nph_avail != '0);
-  assign granted = (state_q == NP_ALLOC) && alloc_ready;
-  assign load = start_int || (granted && !refuse_q && discard_left_q == '0);
+  assign granted = alloc_valid && alloc_ready;
+  assign load = start_int || (granted && !refuse_q);
 
   assign retire = discard || start_int || granted;
   assign retired_next = retired_q + NP_CW'(retire);
@@ -137,7 +138,7 @@ module bn_ord_rd_np
   end
 
   // Tag request, held until granted
-  assign alloc_valid = (state_q == NP_ALLOC);
+  assign alloc_valid = (state_q == NP_ALLOC) && (discard_left_q == '0);
   assign alloc_refuse = refuse_q;
   assign alloc_hdr = head_hdr;
   assign slot_take = start_int;
