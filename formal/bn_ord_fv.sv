@@ -152,6 +152,7 @@ module bn_ord_fv
   ) dut (
       .wr_clk           (wr_clk),
       .wr_rst           (wr_rst),
+      .wr_peer_rst      (rd_rst),
       .wr_clk_ing       (wr_clk),
       .wr_clk_egr       (wr_clk),
       .wr_regs_cfg      (wr_cfg),
@@ -163,6 +164,7 @@ module bn_ord_fv
       .wr_egr_req       (wr_egr_req),
       .rd_clk           (rd_clk),
       .rd_rst           (rd_rst),
+      .rd_peer_rst      (wr_rst),
       .rd_clk_egr       (rd_clk),
       .rd_cred          (rd_cred),
       .rd_cfg           (rd_cfg),

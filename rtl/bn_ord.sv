@@ -23,6 +23,7 @@ module bn_ord
     // Write half, ingress side clock
     input  logic             wr_clk,
     input  logic             wr_rst,
+    input  logic             wr_peer_rst,
     input  logic             wr_clk_ing,
     input  logic             wr_clk_egr,
            bn_cfg_if.user    wr_regs_cfg,
@@ -36,6 +37,7 @@ module bn_ord
     // Read half, egress side clock
     input  logic               rd_clk,
     input  logic               rd_rst,
+    input  logic               rd_peer_rst,
     input  logic               rd_clk_egr,
     input  bn_cred_limit_t     rd_cred,
     // Only bus master enable is read here
@@ -110,6 +112,7 @@ module bn_ord
       .rst       (wr_rst),
       .boundary  (1'b1),
       .peer_state(rd_state),
+      .peer_rst  (wr_peer_rst),
       .state     (wr_state),
       .run       (wr_run),
       .stopping  (wr_stopping),
@@ -123,6 +126,7 @@ module bn_ord
       .rst       (rd_rst),
       .boundary  (rd_boundary),
       .peer_state(wr_state),
+      .peer_rst  (rd_peer_rst),
       .state     (rd_state),
       .run       (rd_run),
       .stopping  (rd_stopping),

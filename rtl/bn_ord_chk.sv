@@ -25,6 +25,7 @@ module bn_ord_chk
     input logic                       wr_clk,
     input logic                       wr_rst,
     input logic                       wr_run,
+    input logic                       wr_peer_rst,
     input logic                       wr_clear,
     input logic      [           1:0] wr_state,
     input logic      [           7:0] p_hdr_free,
@@ -66,6 +67,7 @@ module bn_ord_chk
     input logic                rd_clear,
     input logic [         1:0] rd_state,
     input logic                rd_boundary,
+    input logic                rd_peer_rst,
     input logic                rd_stopping,
     input logic                p_valid,
     input logic                p_ready,
@@ -266,6 +268,14 @@ module bn_ord_chk
   ) |-> $past(
       rd_boundary
   ));
+
+  // A half stops on the peer's reset even when the peer's clock never shows it
+  a_wr_stop_peer_rst :
+  assert property (@(posedge wr_clk) disable iff (wr_rst) wr_run && wr_peer_rst |=> !wr_run);
+
+  a_rd_stop_peer_rst :
+  assert property (@(posedge rd_clk) disable iff (rd_rst)
+      rd_run && rd_peer_rst && rd_boundary |=> !rd_run);
 
   a_rd_stop_state :
   assert property (@(posedge rd_clk) rd_run |-> (rd_state == 2'b00));
@@ -483,6 +493,7 @@ bind bn_ord bn_ord_chk #(
     .wr_clk           (wr_clk),
     .wr_rst           (wr_rst),
     .wr_run           (wr_run),
+    .wr_peer_rst      (wr_peer_rst),
     .wr_clear         (wr_clear),
     .wr_state         (wr_state),
     .p_hdr_free       (ing.p_hdr_free),
@@ -522,6 +533,7 @@ bind bn_ord bn_ord_chk #(
     .rd_clear         (rd_clear),
     .rd_state         (rd_state),
     .rd_boundary      (rd_boundary),
+    .rd_peer_rst      (rd_peer_rst),
     .rd_stopping      (rd_stopping),
     .p_valid          (p_out.valid),
     .p_ready          (p_out.ready),

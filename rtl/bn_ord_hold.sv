@@ -7,6 +7,7 @@ module bn_ord_hold #(
     input  logic       rst,
     input  logic       boundary,
     input  logic [1:0] peer_state,
+    input  logic       peer_rst,
     output logic [1:0] state,
     output logic       run,
     output logic       stopping,
@@ -30,6 +31,7 @@ module bn_ord_hold #(
   logic settled;
   logic peer_running;
   logic peer_stopped;
+  logic peer_leaving;
   logic peer_in_reset;
   logic counts_idle;
 
@@ -50,6 +52,10 @@ module bn_ord_hold #(
   assign peer_running = (peer == HOLD_RUN);
   assign peer_stopped = (peer == HOLD_STOP);
   assign peer_in_reset = (peer == HOLD_STOP) || (peer == HOLD_CLEAR);
+
+  // Stop also on the peer's synchronized reset, because a peer whose clock stops as its reset
+  // asserts never shows STOP. Leaving STOP still waits for the peer's own reset states.
+  assign peer_leaving = peer_stopped || peer_rst;
   assign settled = (settle_q == SETTLE_W'(SETTLE));
 
   // Clear the outgoing counts once the peer is seen in its own reset states.
@@ -71,7 +77,7 @@ module bn_ord_hold #(
     end else begin
       case (state_q)
         HOLD_RUN: begin
-          if (peer_stopped && boundary) begin
+          if (peer_leaving && boundary) begin
             state_q <= HOLD_STOP;
           end
         end
@@ -109,6 +115,6 @@ module bn_ord_hold #(
 
   assign state = state_q;
   assign run = (state_q == HOLD_RUN);
-  assign stopping = (state_q == HOLD_RUN) && peer_stopped;
+  assign stopping = (state_q == HOLD_RUN) && peer_leaving;
 
 endmodule

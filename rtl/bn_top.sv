@@ -380,6 +380,8 @@ module bn_top
   logic b_down_raw;
   logic a_down_in_b;
   logic b_down_in_a;
+  logic a_rst_in_b;
+  logic b_rst_in_a;
   logic ab_quarantine_in_a;
   logic ba_quarantine_in_b;
   logic ab_tags_busy_in_a;
@@ -398,23 +400,23 @@ module bn_top
   assign b_down_raw = b_rst || (b_link == LINK_DOWN);
 
   bn_sync #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0001)
+      .WIDTH(5),
+      .RESET_VALUE(5'b00011)
   ) u_sync_to_a (
       .clk (a_clk),
       .rst (a_rst),
-      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_down_raw}),
-      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_down_in_a})
+      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_rst, b_down_raw}),
+      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_rst_in_a, b_down_in_a})
   );
 
   bn_sync #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0001)
+      .WIDTH(5),
+      .RESET_VALUE(5'b00011)
   ) u_sync_to_b (
       .clk (b_clk),
       .rst (b_rst),
-      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_down_raw}),
-      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_down_in_b})
+      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_rst, a_down_raw}),
+      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_rst_in_b, a_down_in_b})
   );
 
   // Quasi-static configuration of the other side, changed by software only while idle
@@ -694,6 +696,7 @@ module bn_top
   ) u_ord_ab (
       .wr_clk           (a_clk),
       .wr_rst           (a_rst),
+      .wr_peer_rst      (b_rst_in_a),
       .wr_clk_ing       (a_clk_ing),
       .wr_clk_egr       (a_clk_egr),
       .wr_regs_cfg      (a_regs_cfg.user),
@@ -705,6 +708,7 @@ module bn_top
       .wr_egr_req       (ab_wr_egr_req),
       .rd_clk           (b_clk),
       .rd_rst           (b_rst),
+      .rd_peer_rst      (a_rst_in_b),
       .rd_clk_egr       (b_clk_egr),
       .rd_cred          (b_cred),
       .rd_cfg           (b_cfg),
@@ -734,6 +738,7 @@ module bn_top
   ) u_ord_ba (
       .wr_clk           (b_clk),
       .wr_rst           (b_rst),
+      .wr_peer_rst      (a_rst_in_b),
       .wr_clk_ing       (b_clk_ing),
       .wr_clk_egr       (b_clk_egr),
       .wr_regs_cfg      (b_regs_cfg.user),
@@ -745,6 +750,7 @@ module bn_top
       .wr_egr_req       (ba_wr_egr_req),
       .rd_clk           (a_clk),
       .rd_rst           (a_rst),
+      .rd_peer_rst      (b_rst_in_a),
       .rd_clk_egr       (a_clk_egr),
       .rd_cred          (a_cred),
       .rd_cfg           (a_cfg),
