@@ -25,6 +25,7 @@ module bn_ord_chk
     input logic                       wr_clk,
     input logic                       wr_rst,
     input logic                       wr_run,
+    input logic                       wr_peer_rst,
     input logic                       wr_clear,
     input logic      [           1:0] wr_state,
     input logic      [           7:0] p_hdr_free,
@@ -45,6 +46,7 @@ module bn_ord_chk
     input logic      [     CD_CW-1:0] cpl_beat_used,
     input logic                       npt_valid,
     input logic                       npt_ready,
+    input logic                       npt_sop,
     input logic                       regs_valid,
     input logic                       regs_ready,
     input logic                       p_data_we,
@@ -65,6 +67,7 @@ module bn_ord_chk
     input logic                rd_clear,
     input logic [         1:0] rd_state,
     input logic                rd_boundary,
+    input logic                rd_peer_rst,
     input logic                rd_stopping,
     input logic                p_valid,
     input logic                p_ready,
@@ -87,6 +90,8 @@ module bn_ord_chk
     input logic                alloc_ready,
     input logic                alloc_refuse,
     input logic [   HDR_W-1:0] alloc_hdr,
+    input logic                np_refuse_now,
+    input logic                np_discarding,
     input logic                p_sent,
     input logic                rd_drop,
     input logic                p_data_re,
@@ -159,8 +164,11 @@ module bn_ord_chk
       hdr_valid && hdr_cls == CLS_P && p_open == '0);
 
   // Producers hold a presented completion beat
+  // The tracker withdraws a first beat when the requester leaves, which its own checker allows,
+  // so only the later beats of its completions are checked here.
   a_npt_hold :
-  assert property (@(posedge wr_clk) disable iff (wr_rst) npt_valid && !npt_ready |=> npt_valid);
+  assert property (@(posedge wr_clk) disable iff (wr_rst)
+      npt_valid && !npt_ready && !npt_sop |=> npt_valid);
 
   a_regs_hold :
   assert property (@(posedge wr_clk) disable iff (wr_rst) regs_valid && !regs_ready |=> regs_valid);
@@ -261,6 +269,14 @@ module bn_ord_chk
       rd_boundary
   ));
 
+  // A half stops on the peer's reset even when the peer's clock never shows it
+  a_wr_stop_peer_rst :
+  assert property (@(posedge wr_clk) disable iff (wr_rst) wr_run && wr_peer_rst |=> !wr_run);
+
+  a_rd_stop_peer_rst :
+  assert property (@(posedge rd_clk) disable iff (rd_rst)
+      rd_run && rd_peer_rst && rd_boundary |=> !rd_run);
+
   a_rd_stop_state :
   assert property (@(posedge rd_clk) rd_run |-> (rd_state == 2'b00));
 
@@ -319,13 +335,24 @@ module bn_ord_chk
       cpl_dw_count
   ));
 
+  // A waiting tag request holds, except that it turns into a refusal once refusing starts and
+  // is withdrawn when its requester went down
   a_alloc_hold :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
-      alloc_valid && !alloc_ready |=> alloc_valid && $stable(
+      alloc_valid && !alloc_ready |=> np_discarding || (alloc_valid && $stable(
       alloc_hdr
-  ) && $stable(
+  ) && ($stable(
       alloc_refuse
-  ));
+  ) || (alloc_refuse && $past(
+      np_refuse_now
+  )))));
+
+  a_alloc_discard :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run) np_discarding |-> !alloc_valid);
+
+  a_alloc_refused :
+  assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
+      alloc_valid && !alloc_ready && np_refuse_now |=> alloc_valid && alloc_refuse);
 
   // Framing of the multi-beat streams
   logic p_in_tlp_q;
@@ -466,6 +493,7 @@ bind bn_ord bn_ord_chk #(
     .wr_clk           (wr_clk),
     .wr_rst           (wr_rst),
     .wr_run           (wr_run),
+    .wr_peer_rst      (wr_peer_rst),
     .wr_clear         (wr_clear),
     .wr_state         (wr_state),
     .p_hdr_free       (ing.p_hdr_free),
@@ -486,6 +514,7 @@ bind bn_ord bn_ord_chk #(
     .cpl_beat_used    (u_wr_cpl.beat_used_q),
     .npt_valid        (cpl_npt.valid),
     .npt_ready        (cpl_npt.ready),
+    .npt_sop          (cpl_npt.sop),
     .regs_valid       (cpl_regs.valid),
     .regs_ready       (cpl_regs.ready),
     .p_data_we        (p_data_we),
@@ -504,6 +533,7 @@ bind bn_ord bn_ord_chk #(
     .rd_clear         (rd_clear),
     .rd_state         (rd_state),
     .rd_boundary      (rd_boundary),
+    .rd_peer_rst      (rd_peer_rst),
     .rd_stopping      (rd_stopping),
     .p_valid          (p_out.valid),
     .p_ready          (p_out.ready),
@@ -526,6 +556,8 @@ bind bn_ord bn_ord_chk #(
     .alloc_ready      (alloc.ready),
     .alloc_refuse     (alloc.refuse),
     .alloc_hdr        (alloc.hdr),
+    .np_refuse_now    (u_rd_np.refuse_now),
+    .np_discarding    (u_rd_np.discard_left_q != '0),
     .p_sent           (egr.p_sent),
     .rd_drop          (rd_drop),
     .p_data_re        (p_data_re),
