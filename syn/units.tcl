@@ -1,0 +1,80 @@
+# Cells and flops per unit instance
+
+# Run as: yosys -c syn/units.tcl, with UNITS_DIR naming the output folder.
+# The design is mapped to generic gates without flattening, so the cell counts
+# are Yosys gates rather than ASAP7 cells. Flops are counted in bits.
+yosys -import
+
+set out_dir [expr {[info exists ::env(UNITS_DIR)] ? $::env(UNITS_DIR) : "build/syn/units"}]
+file mkdir $out_dir
+set units {
+  bn_rx u_rx_a u_rx_b bn_xlat u_xlat_a u_xlat_b bn_ord u_ord_ab u_ord_ba
+  bn_npt u_npt_ab u_npt_ba bn_tx u_tx_a u_tx_b bn_regs u_regs_a u_regs_b bn_pm u_pm_a u_pm_b
+}
+
+# Declare the platform cells as black boxes
+set stubs [open $out_dir/stubs.v w]
+puts $stubs {
+module ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);
+endmodule
+module fakeram7_256x256 (input clk, input ce_in, input we_in, input [7:0] addr_in,
+                         input [255:0] wd_in, output [255:0] rd_out);
+endmodule
+module fakeram7_64x256 (input clk, input ce_in, input we_in, input [5:0] addr_in,
+                        input [255:0] wd_in, output [255:0] rd_out);
+endmodule
+module fakeram7_256x32 (input clk, input ce_in, input we_in, input [7:0] addr_in,
+                        input [31:0] wd_in, output [31:0] rd_out);
+endmodule
+}
+close $stubs
+read_verilog -lib $out_dir/stubs.v
+
+# Read and map the design with its hierarchy
+puts "units: reading bn_top"
+read_slang -D SYNTHESIS --keep-hierarchy --top bn_top -f rtl/bn_top.f
+hierarchy -top bn_top
+puts "units: generic synthesis, no flattening"
+synth -top bn_top
+tee -q -o $out_dir/stat.txt stat -hierarchy
+
+# Read each instance's totals, which include its submodules
+proc unit_counts {lines module} {
+  set cells 0
+  set flops 0
+  set inside 0
+  foreach line $lines {
+    if {[regexp {^=== (.+) ===} $line -> name]} {
+      set inside [expr {$name eq $module}]
+    } elseif {$inside && [regexp {^\s+(\d+)\s+\S+\s+cells$} $line -> count]} {
+      set cells $count
+    } elseif {$inside && [regexp {^\s+(\d+)\s+\S+\s+\$_\S*DFF\S*$} $line -> count]} {
+      incr flops $count
+    }
+  }
+  if {$cells == 0} {
+    error "units: no statistics for $module"
+  }
+  return [list $cells $flops]
+}
+
+set fh [open $out_dir/stat.txt]
+set lines [split [read $fh] "\n"]
+close $fh
+
+set table [open $out_dir/units.txt w]
+puts $table [format "%-10s %10s %10s" instance cells flops]
+foreach {type a b} $units {
+  foreach inst [list $a $b] {
+    lassign [unit_counts $lines "$type\$bn_top.$inst"] cells flops
+    set row [format "%-10s %10d %10d" $inst $cells $flops]
+    puts $table $row
+    puts "units: $row"
+  }
+}
+lassign [unit_counts $lines bn_top] cells flops
+set row [format "%-10s %10d %10d" bn_top $cells $flops]
+puts $table $row
+puts "units: $row"
+close $table
+puts "units: table in $out_dir/units.txt"
