@@ -2,14 +2,22 @@
 
 # Run as: yosys -c syn/units.tcl, with UNITS_DIR naming the output folder.
 # The design is mapped to generic gates without flattening, so the cell counts
-# are Yosys gates rather than ASAP7 cells. Flops are counted in bits.
+# are Yosys gates rather than ASAP7 cells. Flops are counted in bits. If
+# UNITS_NETLIST names the flattened netlist of make synth, its ASAP7 flops are
+# also counted per instance, from the instance names that the flow keeps.
 yosys -import
 
 set out_dir [expr {[info exists ::env(UNITS_DIR)] ? $::env(UNITS_DIR) : "build/syn/units"}]
 file mkdir $out_dir
+set types [dict create]
 set units {
   bn_rx u_rx_a u_rx_b bn_xlat u_xlat_a u_xlat_b bn_ord u_ord_ab u_ord_ba
   bn_npt u_npt_ab u_npt_ba bn_tx u_tx_a u_tx_b bn_regs u_regs_a u_regs_b bn_pm u_pm_a u_pm_b
+}
+
+foreach {type a b} $units {
+  dict set types $a $type
+  dict set types $b $type
 }
 
 # Declare the platform cells as black boxes
@@ -62,19 +70,40 @@ set fh [open $out_dir/stat.txt]
 set lines [split [read $fh] "\n"]
 close $fh
 
-set table [open $out_dir/units.txt w]
-puts $table [format "%-10s %10s %10s" instance cells flops]
-foreach {type a b} $units {
-  foreach inst [list $a $b] {
-    lassign [unit_counts $lines "$type\$bn_top.$inst"] cells flops
-    set row [format "%-10s %10d %10d" $inst $cells $flops]
-    puts $table $row
-    puts "units: $row"
+# Count the ASAP7 flops of the synthesized netlist by instance prefix
+set asap7 [dict create]
+if {[info exists ::env(UNITS_NETLIST)]} {
+  puts "units: reading $::env(UNITS_NETLIST)"
+  set fh [open $::env(UNITS_NETLIST)]
+  while {[gets $fh line] >= 0} {
+    if {[regexp {^  DFF\S* \\(u_[a-z_]+)\.} $line -> inst]} {
+      dict incr asap7 $inst
+    } elseif {[regexp {^  DFF\S* } $line]} {
+      dict incr asap7 unnamed
+    }
   }
+  close $fh
 }
-lassign [unit_counts $lines bn_top] cells flops
-set row [format "%-10s %10d %10d" bn_top $cells $flops]
-puts $table $row
-puts "units: $row"
+
+proc asap7_flops {asap7 inst} {
+  if {[dict size $asap7] == 0} {
+    return "-"
+  }
+  if {$inst eq "bn_top"} {
+    return [tcl::mathop::+ {*}[dict values $asap7]]
+  }
+  return [expr {[dict exists $asap7 $inst] ? [dict get $asap7 $inst] : 0}]
+}
+
+# Write the table
+set table [open $out_dir/units.txt w]
+puts $table [format "%-10s %10s %10s %12s" instance cells flops "asap7 flops"]
+foreach inst [concat {*}[lmap {type a b} $units {list $a $b}] bn_top] {
+  set module [expr {$inst eq "bn_top" ? "bn_top" : "[dict get $types $inst]\$bn_top.$inst"}]
+  lassign [unit_counts $lines $module] cells flops
+  set row [format "%-10s %10d %10d %12s" $inst $cells $flops [asap7_flops $asap7 $inst]]
+  puts $table $row
+  puts "units: $row"
+}
 close $table
 puts "units: table in $out_dir/units.txt"
