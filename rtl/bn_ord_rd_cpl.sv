@@ -51,8 +51,6 @@ module bn_ord_rd_cpl
     output logic                  busy
 );
 
-  localparam int unsigned DW_PER_BEAT = DATA_W / DW_BITS;
-
   logic [CH_CW-1:0] fetched_q;
   logic [CH_CW-1:0] retired_q;
   logic [CH_IDX_W-1:0] fetch_idx_q;
@@ -60,7 +58,6 @@ module bn_ord_rd_cpl
   logic [CD_IDX_W-1:0] data_idx_q;
   logic head_valid_q;
   logic [BEAT_CNT_W-1:0] beat_num_q;
-  logic out_valid_q;
   logic in_tlp_q;
 
   logic [HDR_W-1:0] head_hdr;
@@ -87,7 +84,6 @@ module bn_ord_rd_cpl
   assign first = (beat_num_q == '0);
   assign last = (beat_num_q == head_out_beats - 1'b1);
   assign credit_ok = (cplh_avail != '0) && (cpld_avail >= head_need);
-  assign out_free = !out_valid_q || out_ready;
   assign load = head_valid_q && !skip && out_free &&
       (!first || (head_cleared && credit_ok && !stopping));
   assign retire = skip || (load && last);
@@ -146,38 +142,32 @@ module bn_ord_rd_cpl
   end
 
   // Output stage
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      out_valid_q <= 1'b0;
-      out_hdr <= '0;
-      out_meta <= '0;
-      out_sop <= 1'b0;
-      out_eop <= 1'b0;
-      out_dw_count <= '0;
-    end else if (load) begin
-      out_valid_q <= 1'b1;
-      out_hdr <= head_hdr;
-      out_meta <= head_meta;
-      out_sop <= first;
-      out_eop <= last;
-      if (head_beats == '0) begin
-        out_dw_count <= '0;
-      end else if (last) begin
-        out_dw_count <= head_last_dw;
-      end else begin
-        out_dw_count <= DW_CNT_W'(DW_PER_BEAT);
-      end
-    end else if (out_ready) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  assign out_valid = out_valid_q;
+  bn_ord_rd_out #(
+      .DATA_W(DATA_W)
+  ) u_out (
+      .clk         (clk),
+      .rst         (rst),
+      .load        (load),
+      .free        (out_free),
+      .head_hdr    (head_hdr),
+      .head_meta   (head_meta),
+      .head_first  (first),
+      .head_last   (last),
+      .head_no_data(head_beats == '0),
+      .head_last_dw(head_last_dw),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out_hdr     (out_hdr),
+      .out_meta    (out_meta),
+      .out_sop     (out_sop),
+      .out_eop     (out_eop),
+      .out_dw_count(out_dw_count)
+  );
 
   assign hdr_release = retire;
   assign beat_release = data_re ? BEAT_CNT_W'(1) : skip ? head_beats : '0;
 
-  assign idle = !out_valid_q && !in_tlp_q;
+  assign idle = !out_valid && !in_tlp_q;
   assign busy = (published != retired_q) || !idle;
 
 endmodule

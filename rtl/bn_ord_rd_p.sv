@@ -62,7 +62,6 @@ module bn_ord_rd_p
   logic [BEAT_CNT_W-1:0] beat_num_q;
   logic [PH_CW-1:0] unsent_q;
   logic [SEQ_W-1:0] sent_q;
-  logic out_valid_q;
   logic in_tlp_q;
 
   logic [HDR_W-1:0] head_hdr;
@@ -104,14 +103,13 @@ module bn_ord_rd_p
   // Skip discard entries at once, drop a write only after every earlier one is sent
   assign skip_discard = head_valid_q && !head_real;
   assign skip_drop = head_valid_q && head_real && head_drop && (beat_num_q == '0) &&
-      (unsent_q == '0) && !out_valid_q;
+      (unsent_q == '0) && !out_valid;
   assign send = head_valid_q && head_real && (!head_drop || beat_num_q != '0);
 
   // Load one beat per cycle into the output stage
   assign first = (beat_num_q == '0);
   assign last = (beat_num_q == head_out_beats - 1'b1);
   assign credit_ok = head_internal || ((ph_avail != '0) && (pd_avail >= head_need));
-  assign out_free = !out_valid_q || out_ready;
   assign load = send && out_free && (!first || (credit_ok && !stopping));
   assign head_done = skip_discard || skip_drop || (load && last);
 
@@ -170,33 +168,27 @@ module bn_ord_rd_p
   end
 
   // Output stage
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      out_valid_q <= 1'b0;
-      out_hdr <= '0;
-      out_meta <= '0;
-      out_sop <= 1'b0;
-      out_eop <= 1'b0;
-      out_dw_count <= '0;
-    end else if (load) begin
-      out_valid_q <= 1'b1;
-      out_hdr <= head_hdr;
-      out_meta <= head_meta;
-      out_sop <= first;
-      out_eop <= last;
-      if (head_beats == '0) begin
-        out_dw_count <= '0;
-      end else if (last) begin
-        out_dw_count <= head_last_dw;
-      end else begin
-        out_dw_count <= DW_CNT_W'(DW_PER_BEAT);
-      end
-    end else if (out_ready) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  assign out_valid = out_valid_q;
+  bn_ord_rd_out #(
+      .DATA_W(DATA_W)
+  ) u_out (
+      .clk         (clk),
+      .rst         (rst),
+      .load        (load),
+      .free        (out_free),
+      .head_hdr    (head_hdr),
+      .head_meta   (head_meta),
+      .head_first  (first),
+      .head_last   (last),
+      .head_no_data(head_beats == '0),
+      .head_last_dw(head_last_dw),
+      .out_valid   (out_valid),
+      .out_ready   (out_ready),
+      .out_hdr     (out_hdr),
+      .out_meta    (out_meta),
+      .out_sop     (out_sop),
+      .out_eop     (out_eop),
+      .out_dw_count(out_dw_count)
+  );
 
   // Returned space, the header slot waits until the write is sent
   assign hdr_release = 2'(skip_discard || skip_drop) + 2'(sent_seen);
@@ -207,7 +199,7 @@ module bn_ord_rd_p
   assign sent_next = sent_q + SEQ_W'(sent_step);
   assign drop = skip_drop;
 
-  assign idle = !out_valid_q && !in_tlp_q && (unsent_q == '0);
+  assign idle = !out_valid && !in_tlp_q && (unsent_q == '0);
   assign busy = (published != fetched_q) || head_valid_q || !idle;
 
 endmodule

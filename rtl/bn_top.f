@@ -23,6 +23,7 @@ rtl/bn_ord_ido.sv
 rtl/bn_ord_wr.sv
 rtl/bn_ord_wr_cpl.sv
 rtl/bn_ord_clr.sv
+rtl/bn_ord_rd_out.sv
 rtl/bn_ord_rd_p.sv
 rtl/bn_ord_rd_np.sv
 rtl/bn_ord_rd_cpl.sv
@@ -35,6 +36,7 @@ rtl/bn_npt_drain.sv
 rtl/bn_npt.sv
 rtl/bn_tx_hold.sv
 rtl/bn_tx_gen.sv
+rtl/bn_tx_arb.sv
 rtl/bn_tx.sv
 rtl/bn_regs_err.sv
 rtl/bn_regs_irq.sv

@@ -1,39 +1,10 @@
 // bn_tx assertions
 
-module bn_tx_chk
-  import bn_pkg::*;
-#(
-    parameter int unsigned DATA_W = 512,
-    parameter int unsigned GEN_SLOTS = 4,
-    parameter int unsigned DW_CNT_W = 5
+module bn_tx_chk #(
+    parameter int unsigned GEN_SLOTS = 4
 ) (
     input logic clk,
     input logic rst,
-    input bn_link_e link,
-
-    // Port
-    input logic [HDR_W-1:0] tx_hdr,
-    input logic tx_sop,
-    input logic tx_eop,
-    input logic [DATA_W-1:0] tx_data,
-    input logic [DW_CNT_W-1:0] tx_dw_count,
-    input logic tx_p_valid,
-    input logic tx_np_valid,
-    input logic tx_cpl_valid,
-    input logic tx_p_ready,
-    input logic tx_np_ready,
-    input logic tx_cpl_ready,
-    input logic in_tlp,
-    input logic out_load,
-    input logic egr_req,
-
-    // Credits
-    input logic [CRED_HDR_W-1:0] ph_avail,
-    input logic [CRED_DATA_W-1:0] pd_avail,
-    input logic [CRED_HDR_W-1:0] nph_avail,
-    input logic [CRED_HDR_W-1:0] cplh_avail,
-    input logic [CRED_DATA_W-1:0] cpld_avail,
-    input logic take,
 
     // Holding buffers and slots
     input logic p_push,
@@ -47,91 +18,6 @@ module bn_tx_chk
     input logic gen_avail,
     input logic [2:0] gen_count
 );
-
-  logic any_valid;
-  logic taken;
-  logic [CRED_DATA_W-1:0] need_data;
-
-  assign any_valid = tx_p_valid || tx_np_valid || tx_cpl_valid;
-  assign taken = (tx_p_valid && tx_p_ready) || (tx_np_valid && tx_np_ready) ||
-      (tx_cpl_valid && tx_cpl_ready);
-  assign need_data = hdr_has_data(tx_hdr) ? CRED_DATA_W'((hdr_len_dw(tx_hdr) + 11'd3) >> 2) : '0;
-
-  // One channel at a time
-  a_one_valid :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(
-      {tx_p_valid, tx_np_valid, tx_cpl_valid}
-  ));
-
-  // Start only in L0, finish in L0 or L1
-  a_start_l0 :
-  assert property (@(posedge clk) disable iff (rst) (any_valid && !in_tlp) |-> (link == LINK_L0));
-  a_not_down :
-  assert property (@(posedge clk) disable iff (rst) any_valid |-> (link != LINK_DOWN));
-
-  // Offer a first beat only on a channel that was ready in the cycle before
-  a_p_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_p_valid && !in_tlp) |-> $past(tx_p_ready));
-  a_np_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_np_valid && !in_tlp) |-> $past(
-      tx_np_ready
-  ));
-  a_cpl_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_cpl_valid && !in_tlp) |-> $past(
-      tx_cpl_ready
-  ));
-
-  // Presented only with credits
-  a_p_credits :
-  assert property (@(posedge clk) disable iff (rst)
-      (tx_p_valid && tx_sop && !in_tlp) |-> (ph_avail != '0) && (pd_avail >= need_data));
-  a_np_credits :
-  assert property (@(posedge clk) disable iff (rst)
-      (tx_np_valid && tx_sop && !in_tlp) |-> (nph_avail != '0));
-  a_cpl_credits :
-  assert property (@(posedge clk) disable iff (rst)
-      (tx_cpl_valid && tx_sop && !in_tlp) |-> (cplh_avail != '0) && (cpld_avail >= need_data));
-
-  // Once a TLP has started, every beat is held until taken
-  a_hold_p :
-  assert property (@(posedge clk) disable iff (rst || link == LINK_DOWN)
-      (tx_p_valid && !tx_p_ready && in_tlp) |=> tx_p_valid && $stable(
-      tx_hdr
-  ) && $stable(
-      tx_data
-  ) && $stable(
-      tx_dw_count
-  ) && $stable(
-      tx_sop
-  ) && $stable(
-      tx_eop
-  ));
-  a_hold_cpl :
-  assert property (@(posedge clk) disable iff (rst || link == LINK_DOWN)
-      (tx_cpl_valid && !tx_cpl_ready && in_tlp) |=> tx_cpl_valid && $stable(
-      tx_hdr
-  ) && $stable(
-      tx_data
-  ) && $stable(
-      tx_dw_count
-  ) && $stable(
-      tx_eop
-  ));
-
-  // Nothing but the started TLP's channel while it is open
-  a_stay_on_channel :
-  assert property (@(posedge clk) disable iff (rst)
-      (in_tlp && tx_p_valid) |-> !tx_np_valid && !tx_cpl_valid);
-  a_later_beats :
-  assert property (@(posedge clk) disable iff (rst) (any_valid && in_tlp) |-> !tx_sop);
-
-  // Credits spent with a first beat only
-  a_take :
-  assert property (@(posedge clk) disable iff (rst) take |-> taken && tx_sop && !in_tlp);
-
-  // Every load of the output register has the egress clock
-  a_egr_clock :
-  assert property (@(posedge clk) disable iff (rst) out_load |-> egr_req);
 
   // Holding buffers never overrun
   a_p_push :
@@ -156,41 +42,18 @@ module bn_tx_chk
 endmodule
 
 bind bn_tx bn_tx_chk #(
-    .DATA_W   (DATA_W),
-    .GEN_SLOTS(GEN_SLOTS),
-    .DW_CNT_W (DW_CNT_W)
+    .GEN_SLOTS(GEN_SLOTS)
 ) u_bn_tx_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .link        (link),
-    .tx_hdr      (tx.hdr),
-    .tx_sop      (tx.sop),
-    .tx_eop      (tx.eop),
-    .tx_data     (tx.data),
-    .tx_dw_count (tx.dw_count),
-    .tx_p_valid  (tx.p_valid),
-    .tx_np_valid (tx.np_valid),
-    .tx_cpl_valid(tx.cpl_valid),
-    .tx_p_ready  (tx.p_ready),
-    .tx_np_ready (tx.np_ready),
-    .tx_cpl_ready(tx.cpl_ready),
-    .in_tlp      (in_tlp),
-    .out_load    (out_load),
-    .egr_req     (egr_req),
-    .ph_avail    (egr.ph_avail),
-    .pd_avail    (egr.pd_avail),
-    .nph_avail   (egr.nph_avail),
-    .cplh_avail  (egr.cplh_avail),
-    .cpld_avail  (egr.cpld_avail),
-    .take        (egr.take),
-    .p_push      (p_push),
-    .p_full      (p_full),
-    .np_push     (np_push),
-    .np_full     (np_full),
-    .cpl_push    (cpl_push),
-    .cpl_full    (cpl_full),
-    .gen_used    (3'(u_gen.used)),
-    .gen_take    (gen_slot.take),
-    .gen_avail   (gen_slot.avail),
-    .gen_count   (3'(u_gen.count))
+    .clk      (clk),
+    .rst      (rst),
+    .p_push   (p_push),
+    .p_full   (p_full),
+    .np_push  (np_push),
+    .np_full  (np_full),
+    .cpl_push (cpl_push),
+    .cpl_full (cpl_full),
+    .gen_used (3'(u_gen.used)),
+    .gen_take (gen_slot.take),
+    .gen_avail(gen_slot.avail),
+    .gen_count(3'(u_gen.count))
 );

@@ -390,11 +390,11 @@ bind bn_regs_irq bn_cov_irq u_cov (
     .merge (source_event & pending_q & held)
 );
 
-bind bn_tx bn_cov_tx u_cov (
+bind bn_tx_arb bn_cov_tx u_cov (
     .clk      (clk),
     .rst      (rst),
     .cpl_ready(!in_tlp && eligible[2] && chan_ready[2] && credit_ok[2]),
-    .rsp_ready(eligible[3] && credit_ok[3] && gen_head_dw_count != '0)
+    .rsp_ready(eligible[3] && credit_ok[3] && head_dw_count[3] != '0)
 );
 
 `ifdef VERILATOR

@@ -1,0 +1,369 @@
+// Egress arbiter and output register
+
+module bn_tx_arb
+  import bn_pkg::*;
+#(
+    parameter int unsigned DATA_W   = 512,
+    parameter int unsigned NUM_SRC  = 4,
+    parameter int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1),
+    parameter int unsigned NEED_W   = $clog2(MAX_PAYLOAD_BYTES / 16 + 1)
+) (
+    input logic clk,
+    input logic rst,
+    input logic clk_egr,
+    input bn_link_e link,
+
+    // Head of each source
+    input logic [NUM_SRC-1:0]               head_valid,
+    input logic [NUM_SRC-1:0][   HDR_W-1:0] head_hdr,
+    input logic [NUM_SRC-1:0][  DATA_W-1:0] head_data,
+    input logic [NUM_SRC-1:0]               head_sop,
+    input logic [NUM_SRC-1:0]               head_eop,
+    input logic [NUM_SRC-1:0][DW_CNT_W-1:0] head_dw_count,
+    input logic [NUM_SRC-1:0]               head_internal,
+    input logic [NUM_SRC-1:0][  NEED_W-1:0] head_need,
+
+    // Entry behind each head
+    input logic [NUM_SRC-1:0]               next_valid,
+    input logic [NUM_SRC-1:0][   HDR_W-1:0] next_hdr,
+    input logic [NUM_SRC-1:0][  DATA_W-1:0] next_data,
+    input logic [NUM_SRC-1:0]               next_sop,
+    input logic [NUM_SRC-1:0]               next_eop,
+    input logic [NUM_SRC-1:0][DW_CNT_W-1:0] next_dw_count,
+    input logic [NUM_SRC-1:0]               next_internal,
+    input logic [NUM_SRC-1:0][  NEED_W-1:0] next_need,
+
+    // Sources held back while their discard runs
+    input logic [NUM_SRC-1:0] dropping,
+
+    // Controller transmit stream and credits
+    bn_tlp_if.src tx,
+    input logic [CRED_HDR_W-1:0] ph_avail,
+    input logic [CRED_DATA_W-1:0] pd_avail,
+    input logic [CRED_HDR_W-1:0] nph_avail,
+    input logic [CRED_DATA_W-1:0] npd_avail,
+    input logic [CRED_HDR_W-1:0] cplh_avail,
+    input logic [CRED_DATA_W-1:0] cpld_avail,
+    output logic take,
+    output bn_class_e take_class,
+    output logic [CRED_DATA_W-1:0] take_data,
+
+    // Beats leaving and TLPs open per source
+    output logic [NUM_SRC-1:0] taken_src,
+    output logic taken_eop,
+    output logic [NUM_SRC-1:0] open_src,
+    output logic busy
+);
+
+  localparam int unsigned PEND_W = NEED_W + 2;
+  localparam int unsigned NUM_CHAN = 3;
+
+  // Source order of every per-source port
+  typedef enum logic [1:0] {
+    SRC_P   = 2'd0,
+    SRC_NP  = 2'd1,
+    SRC_CPL = 2'd2,
+    SRC_GEN = 2'd3
+  } src_e;
+
+  // A take from the last two cycles may not show in the egress counters yet
+  typedef struct packed {
+    logic valid;
+    bn_class_e cls;
+    logic [NEED_W-1:0] data;
+  } take_rec_t;
+
+  // Entry that a source would load into the output register
+  typedef struct packed {
+    logic valid;
+    logic [HDR_W-1:0] hdr;
+    logic [DATA_W-1:0] data;
+    logic sop;
+    logic eop;
+    logic [DW_CNT_W-1:0] dw_count;
+    logic [NEED_W-1:0] need;
+  } cand_t;
+
+  logic link_l0;
+  logic link_down;
+
+  // Output register, control on clk and beat on clk_egr
+  logic out_valid;
+  src_e out_src;
+  logic out_sop;
+  logic out_eop;
+  logic [NEED_W-1:0] out_need;
+  logic in_tlp;
+  logic [HDR_W-1:0] out_hdr;
+  logic [DATA_W-1:0] out_data;
+  logic [DW_CNT_W-1:0] out_dw_count;
+
+  // Registered port state
+  logic [NUM_CHAN-1:0] ready_q;
+  logic start_ok_q;
+  logic out_shown;
+  logic port_valid;
+  logic [NUM_CHAN-1:0] chan_ready;
+
+  // Arbitration
+  logic [1:0] rr_ptr;
+  cand_t cand[NUM_SRC];
+  logic [NUM_SRC-1:0] cand_internal;
+  logic [NUM_SRC-1:0] eligible;
+  logic [NUM_SRC-1:0] credit_ok;
+  logic sel_any;
+  src_e sel_src;
+  logic taken;
+  logic first_taken;
+
+  // Output register load
+  logic cont_mode;
+  logic want_load;
+  logic out_load;
+  src_e load_src;
+  cand_t load_cand;
+  logic out_valid_next;
+  logic in_tlp_next;
+
+  // Credit bookkeeping
+  take_rec_t take_last;
+  logic [PEND_W-1:0] pend_hdr[3];
+  logic [PEND_W-1:0] pend_data[3];
+  logic [PEND_W-1:0] busy_hdr[3];
+  logic [PEND_W-1:0] busy_data[3];
+
+  // Nothing leaves while in reset, even in the first cycle of it
+  assign link_l0   = !rst && (link == LINK_L0);
+  assign link_down = (link == LINK_DOWN);
+
+  function automatic bn_class_e src_class(input src_e src);
+    return (src == SRC_P) ? CLS_P : (src == SRC_NP) ? CLS_NP : CLS_CPL;
+  endfunction
+
+  function automatic logic [1:0] src_chan(input src_e src);
+    return (src == SRC_GEN) ? 2'(SRC_CPL) : 2'(src);
+  endfunction
+
+  function automatic logic credits_fit(
+      input logic [CRED_HDR_W-1:0] hdr_avail, input logic [CRED_DATA_W-1:0] data_avail,
+      input logic [PEND_W-1:0] hdr_busy, input logic [PEND_W-1:0] data_busy,
+      input logic [NEED_W-1:0] need);
+    logic hdr_fit;
+    logic data_fit;
+    hdr_fit  = {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_busy);
+    data_fit = {1'b0, data_avail} >= (CRED_DATA_W + 1)'(data_busy) + (CRED_DATA_W + 1)'(need);
+    return hdr_fit && data_fit;
+  endfunction
+
+  // Register the port readies and the link state for the arbiter
+  assign chan_ready = {tx.cpl_ready, tx.np_ready, tx.p_ready};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ready_q    <= '0;
+      start_ok_q <= 1'b0;
+    end else begin
+      ready_q    <= chan_ready;
+      start_ok_q <= (link == LINK_L0);
+    end
+  end
+
+  // A first beat is shown only if its channel was ready in the cycle before
+  assign out_shown = out_valid && (in_tlp || (start_ok_q && ready_q[src_chan(out_src)]));
+
+  // Keep a started TLP on the port in L1, start new ones only in L0
+  assign port_valid = !rst && out_shown && (in_tlp ? !link_down : link_l0);
+  assign taken = port_valid && chan_ready[src_chan(out_src)];
+  assign first_taken = taken && !in_tlp;
+
+  // Offer the head, or the entry behind it while the head sits in the output register
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (out_valid && (out_src == src_e'(src))) begin
+        cand[src] = '{
+            valid: next_valid[src],
+            hdr: next_hdr[src],
+            data: next_data[src],
+            sop: next_sop[src],
+            eop: next_eop[src],
+            dw_count: next_dw_count[src],
+            need: next_need[src]
+        };
+        cand_internal[src] = next_internal[src];
+      end else begin
+        cand[src] = '{
+            valid: head_valid[src],
+            hdr: head_hdr[src],
+            data: head_data[src],
+            sop: head_sop[src],
+            eop: head_eop[src],
+            dw_count: head_dw_count[src],
+            need: head_need[src]
+        };
+        cand_internal[src] = head_internal[src];
+      end
+    end
+  end
+
+  // Count a first beat on show as spent, because it can be taken in this cycle
+  always_comb begin
+    for (int cls = 0; cls < 3; cls++) begin
+      busy_hdr[cls]  = pend_hdr[cls];
+      busy_data[cls] = pend_data[cls];
+      if (out_shown && !in_tlp && (src_class(out_src) == bn_class_e'(cls))) begin
+        busy_hdr[cls]  = pend_hdr[cls] + PEND_W'(1);
+        busy_data[cls] = pend_data[cls] + PEND_W'(out_need);
+      end
+    end
+  end
+
+  // Check credits per candidate
+  assign credit_ok[SRC_P] = credits_fit(
+      ph_avail, pd_avail, busy_hdr[CLS_P], busy_data[CLS_P], cand[SRC_P].need
+  );
+  assign credit_ok[SRC_NP] = credits_fit(
+      nph_avail, npd_avail, busy_hdr[CLS_NP], busy_data[CLS_NP], '0
+  );
+  assign credit_ok[SRC_CPL] = credits_fit(
+      cplh_avail, cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_CPL].need
+  );
+  assign credit_ok[SRC_GEN] = credits_fit(
+      cplh_avail, cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_GEN].need
+  );
+
+  // Find candidates with a first beat, a channel ready last cycle and credits
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      eligible[src] = cand[src].valid && cand[src].sop && !cand_internal[src] && start_ok_q &&
+          ready_q[src_chan(src_e'(src))] && credit_ok[src] && !dropping[src];
+    end
+  end
+
+  // Arbitrate round robin, counting a first beat on show as already sent
+  always_comb begin
+    logic [1:0] base;
+    base = (out_shown && !in_tlp) ? 2'(out_src) + 2'd1 : rr_ptr;
+    sel_any = 1'b0;
+    sel_src = SRC_P;
+    for (int offset = NUM_SRC - 1; offset >= 0; offset--) begin
+      logic [1:0] index;
+      index = base + 2'(offset);
+      if (eligible[index]) begin
+        sel_any = 1'b1;
+        sel_src = src_e'(index);
+      end
+    end
+  end
+
+  // Pick the beat to load, a continuation while a TLP is open or else the arbiter's choice
+  assign cont_mode = (out_shown && !out_eop) || (!out_valid && in_tlp);
+  assign load_src  = cont_mode ? out_src : sel_src;
+  assign load_cand = cand[load_src];
+
+  // Load an empty register, or replace a first beat that is not on show and so cannot be taken
+  always_comb begin
+    want_load = 1'b0;
+    if (!out_valid) begin
+      want_load = in_tlp ? load_cand.valid : sel_any;
+    end else if (!out_shown) begin
+      want_load = sel_any && (sel_src != out_src);
+    end
+  end
+
+  // Compute the next output state
+  always_comb begin
+    out_valid_next = out_valid;
+    in_tlp_next = in_tlp;
+    out_load = 1'b0;
+    if (link_down) begin
+      out_valid_next = 1'b0;
+      in_tlp_next = 1'b0;
+    end else if (taken) begin
+      in_tlp_next = !out_eop;
+      out_load = cont_mode ? load_cand.valid : sel_any;
+      out_valid_next = out_load;
+    end else if (want_load) begin
+      out_load = 1'b1;
+      out_valid_next = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+      out_src   <= SRC_P;
+      out_sop   <= 1'b0;
+      out_eop   <= 1'b0;
+      out_need  <= '0;
+      in_tlp    <= 1'b0;
+      rr_ptr    <= '0;
+    end else begin
+      out_valid <= out_valid_next;
+      in_tlp    <= in_tlp_next;
+      if (out_load) begin
+        out_src  <= load_src;
+        out_sop  <= load_cand.sop;
+        out_eop  <= load_cand.eop;
+        out_need <= load_cand.need;
+      end
+      if (first_taken) begin
+        rr_ptr <= 2'(out_src) + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_egr) begin
+    if (out_load) begin
+      out_hdr      <= load_cand.hdr;
+      out_data     <= load_cand.data;
+      out_dw_count <= load_cand.dw_count;
+    end
+  end
+
+  // Drive the port
+  assign tx.hdr = out_hdr;
+  assign tx.data = out_data;
+  assign tx.sop = out_sop;
+  assign tx.eop = out_eop;
+  assign tx.dw_count = out_dw_count;
+  assign tx.bar = BAR_NONE;
+  assign tx.p_valid = port_valid && (out_src == SRC_P);
+  assign tx.np_valid = port_valid && (out_src == SRC_NP);
+  assign tx.cpl_valid = port_valid && ((out_src == SRC_CPL) || (out_src == SRC_GEN));
+
+  // Spend credits with the first beat
+  assign take = first_taken && out_sop;
+  assign take_class = src_class(out_src);
+  assign take_data = CRED_DATA_W'(out_need);
+
+  // Register the credits of this take and the last one per class, so none is spent twice
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      take_last <= '0;
+      for (int cls = 0; cls < 3; cls++) begin
+        pend_hdr[cls]  <= '0;
+        pend_data[cls] <= '0;
+      end
+    end else begin
+      take_last <= '{valid: take, cls: take_class, data: out_need};
+      for (int cls = 0; cls < 3; cls++) begin
+        pend_hdr[cls] <= PEND_W'(take && (take_class == bn_class_e'(cls))) +
+            PEND_W'(take_last.valid && (take_last.cls == bn_class_e'(cls)));
+        pend_data[cls] <= (take && (take_class == bn_class_e'(cls)) ? PEND_W'(out_need) : '0) +
+            (take_last.valid && (take_last.cls == bn_class_e'(cls)) ? PEND_W'(take_last.data) : '0);
+      end
+    end
+  end
+
+  // Report what left and what is open to the holding buffers
+  always_comb begin
+    for (int src = 0; src < NUM_SRC; src++) begin
+      taken_src[src] = taken && (out_src == src_e'(src));
+      open_src[src]  = in_tlp && (out_src == src_e'(src));
+    end
+  end
+
+  assign taken_eop = taken && out_eop;
+  assign busy = out_shown || want_load;
+
+endmodule
