@@ -8,11 +8,13 @@ module bn_top
     parameter int unsigned NUM_SEGS = 32,
     parameter int unsigned NUM_RIDS = 32,
     parameter int unsigned CBUF_BYTES = 32768,
-    parameter int unsigned P_HDR_DEPTH = 8,
+    parameter int unsigned P_HDR_DEPTH = 4,
     parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter int unsigned NP_DEPTH = 8,
-    parameter int unsigned CPL_HDR_DEPTH = 8,
-    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter int unsigned CPL_HDR_DEPTH = 6,
+    // A completion is admitted only while a whole max payload is free, so six beats above
+    // that let all six header slots hold one-beat completions
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 6,
     parameter logic [23:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_RESET_DEFAULT,
     localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1)
 ) (

@@ -40,6 +40,8 @@ module bn_tx
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
   localparam int unsigned NEED_W = $clog2(MAX_PAYLOAD_BYTES / 16 + 1);
   localparam int unsigned NP_DEPTH = 4;
+  // Two header slots still pass one-beat TLPs at two in three cycles, above link rate
+  localparam int unsigned HOLD_HDR_DEPTH = 2;
   localparam int unsigned NUM_SRC = 4;
 
   // Source order of the arbiter's ports
@@ -190,6 +192,7 @@ module bn_tx
 
   bn_tx_hold #(
       .DEPTH    (HOLD_DEPTH),
+      .HDR_DEPTH(HOLD_HDR_DEPTH),
       .PAYLOAD_W(DATA_W),
       .DW_CNT_W (DW_CNT_W),
       .NEED_W   (NEED_W)
@@ -227,6 +230,7 @@ module bn_tx
 
   bn_tx_hold #(
       .DEPTH    (NP_DEPTH),
+      .HDR_DEPTH(NP_DEPTH),
       .PAYLOAD_W(1),
       .DW_CNT_W (DW_CNT_W),
       .NEED_W   (1)
@@ -264,6 +268,7 @@ module bn_tx
 
   bn_tx_hold #(
       .DEPTH    (HOLD_DEPTH),
+      .HDR_DEPTH(HOLD_HDR_DEPTH),
       .PAYLOAD_W(DATA_W),
       .DW_CNT_W (DW_CNT_W),
       .NEED_W   (NEED_W)

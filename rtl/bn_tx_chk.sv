@@ -1,7 +1,8 @@
 // bn_tx assertions
 
 module bn_tx_chk #(
-    parameter int unsigned GEN_SLOTS = 4
+    parameter int unsigned GEN_SLOTS = 4,
+    parameter int unsigned HOLD_HDR_DEPTH = 2
 ) (
     input logic clk,
     input logic rst,
@@ -13,6 +14,10 @@ module bn_tx_chk #(
     input logic np_full,
     input logic cpl_push,
     input logic cpl_full,
+    input logic p_head_valid,
+    input logic [2:0] p_hdr_count,
+    input logic cpl_head_valid,
+    input logic [2:0] cpl_hdr_count,
     input logic [2:0] gen_used,
     input logic gen_take,
     input logic gen_avail,
@@ -26,6 +31,16 @@ module bn_tx_chk #(
   assert property (@(posedge clk) disable iff (rst) np_push |-> !np_full);
   a_cpl_push :
   assert property (@(posedge clk) disable iff (rst) cpl_push |-> !cpl_full);
+
+  // Every held beat has its header, and no header slot overruns
+  a_p_hdr_held :
+  assert property (@(posedge clk) disable iff (rst) p_head_valid |-> (p_hdr_count != '0));
+  a_cpl_hdr_held :
+  assert property (@(posedge clk) disable iff (rst) cpl_head_valid |-> (cpl_hdr_count != '0));
+  a_p_hdr_bound :
+  assert property (@(posedge clk) disable iff (rst) p_hdr_count <= 3'(HOLD_HDR_DEPTH));
+  a_cpl_hdr_bound :
+  assert property (@(posedge clk) disable iff (rst) cpl_hdr_count <= 3'(HOLD_HDR_DEPTH));
 
   // Generated-completion slots
   a_gen_bound :
@@ -42,18 +57,23 @@ module bn_tx_chk #(
 endmodule
 
 bind bn_tx bn_tx_chk #(
-    .GEN_SLOTS(GEN_SLOTS)
+    .GEN_SLOTS     (GEN_SLOTS),
+    .HOLD_HDR_DEPTH(HOLD_HDR_DEPTH)
 ) u_bn_tx_chk (
-    .clk      (clk),
-    .rst      (rst),
-    .p_push   (p_push),
-    .p_full   (p_full),
-    .np_push  (np_push),
-    .np_full  (np_full),
-    .cpl_push (cpl_push),
-    .cpl_full (cpl_full),
-    .gen_used (3'(u_gen.used)),
-    .gen_take (gen_slot.take),
-    .gen_avail(gen_slot.avail),
-    .gen_count(3'(u_gen.count))
+    .clk           (clk),
+    .rst           (rst),
+    .p_push        (p_push),
+    .p_full        (p_full),
+    .np_push       (np_push),
+    .np_full       (np_full),
+    .cpl_push      (cpl_push),
+    .cpl_full      (cpl_full),
+    .p_head_valid  (head_valid[0]),
+    .p_hdr_count   (3'(u_hold_p.hdr_count)),
+    .cpl_head_valid(head_valid[2]),
+    .cpl_hdr_count (3'(u_hold_cpl.hdr_count)),
+    .gen_used      (3'(u_gen.used)),
+    .gen_take      (gen_slot.take),
+    .gen_avail     (gen_slot.avail),
+    .gen_count     (3'(u_gen.count))
 );

@@ -4,6 +4,7 @@ module bn_tx_hold
   import bn_pkg::*;
 #(
     parameter int unsigned DEPTH = 4,
+    parameter int unsigned HDR_DEPTH = 2,
     parameter int unsigned PAYLOAD_W = 512,
     parameter int unsigned DW_CNT_W = 5,
     parameter int unsigned NEED_W = 6
@@ -47,6 +48,8 @@ module bn_tx_hold
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH);
+  localparam int unsigned HDR_COUNT_W = $clog2(HDR_DEPTH + 1);
 
   typedef struct packed {
     logic sop;
@@ -60,32 +63,57 @@ module bn_tx_hold
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] next_ptr;
   logic [COUNT_W-1:0] count;
+  logic [HDR_PTR_W-1:0] hdr_write_ptr;
+  logic [HDR_PTR_W-1:0] hdr_read_ptr;
+  logic [HDR_PTR_W-1:0] hdr_next_ptr;
+  logic [HDR_COUNT_W-1:0] hdr_count;
+  logic push_open;
+  logic hdr_push;
+  logic hdr_pop;
 
-  logic [HDR_W-1:0] hdr_mem[DEPTH];
+  logic [HDR_W-1:0] hdr_mem[HDR_DEPTH];
   logic [PAYLOAD_W-1:0] data_mem[DEPTH];
   entry_ctrl_t ctrl_mem[DEPTH];
+
+  // Keep one header per TLP, taken with its first beat and freed with its last
+  assign hdr_push = push && push_sop;
+  assign hdr_pop  = pop && head_eop;
 
   // Advance pointers and occupancy
   always_ff @(posedge clk) begin
     if (rst) begin
-      write_ptr <= '0;
-      read_ptr  <= '0;
-      count     <= '0;
+      write_ptr     <= '0;
+      read_ptr      <= '0;
+      count         <= '0;
+      hdr_write_ptr <= '0;
+      hdr_read_ptr  <= '0;
+      hdr_count     <= '0;
+      push_open     <= 1'b0;
     end else begin
       if (push) begin
         write_ptr <= write_ptr + PTR_W'(1);
+        push_open <= !push_eop;
       end
       if (pop) begin
         read_ptr <= read_ptr + PTR_W'(1);
       end
       count <= count + COUNT_W'(push) - COUNT_W'(pop);
+      if (hdr_push) begin
+        hdr_write_ptr <= (hdr_write_ptr == HDR_PTR_W'(HDR_DEPTH - 1)) ? '0 : hdr_write_ptr + 1'b1;
+      end
+      if (hdr_pop) begin
+        hdr_read_ptr <= hdr_next_ptr;
+      end
+      hdr_count <= hdr_count + HDR_COUNT_W'(hdr_push) - HDR_COUNT_W'(hdr_pop);
     end
   end
 
   // Store beats on the gated clock
   always_ff @(posedge clk_egr) begin
+    if (hdr_push) begin
+      hdr_mem[hdr_write_ptr] <= push_hdr;
+    end
     if (push) begin
-      hdr_mem[write_ptr] <= push_hdr;
       data_mem[write_ptr] <= push_data;
       ctrl_mem[write_ptr] <= '{
           sop: push_sop,
@@ -97,12 +125,14 @@ module bn_tx_hold
     end
   end
 
-  assign full = (count == COUNT_W'(DEPTH));
+  // Refuse a first beat while every header slot is taken
+  assign full = (count == COUNT_W'(DEPTH)) || (!push_open && (hdr_count == HDR_COUNT_W'(HDR_DEPTH)));
   assign next_ptr = read_ptr + PTR_W'(1);
+  assign hdr_next_ptr = (hdr_read_ptr == HDR_PTR_W'(HDR_DEPTH - 1)) ? '0 : hdr_read_ptr + 1'b1;
 
   // Expose the head and the entry behind it
   assign head_valid = (count != '0);
-  assign head_hdr = hdr_mem[read_ptr];
+  assign head_hdr = hdr_mem[hdr_read_ptr];
   assign head_data = data_mem[read_ptr];
   assign head_sop = ctrl_mem[read_ptr].sop;
   assign head_eop = ctrl_mem[read_ptr].eop;
@@ -111,7 +141,7 @@ module bn_tx_hold
   assign head_need = ctrl_mem[read_ptr].need;
 
   assign next_valid = (count > COUNT_W'(1));
-  assign next_hdr = hdr_mem[next_ptr];
+  assign next_hdr = head_eop ? hdr_mem[hdr_next_ptr] : hdr_mem[hdr_read_ptr];
   assign next_data = data_mem[next_ptr];
   assign next_sop = ctrl_mem[next_ptr].sop;
   assign next_eop = ctrl_mem[next_ptr].eop;
