@@ -31,6 +31,7 @@ module bn_regs
     // Events from the other units
     input bn_err_evt_t npt_err,
     input logic egress_drop,
+    input logic egress_lost,
 
     // Sideband
     output logic                  msix_valid,
@@ -454,6 +455,7 @@ module bn_regs
       .local_hdr(local_in.hdr),
       .npt_err(npt_err),
       .egress_drop(egress_drop),
+      .egress_lost(egress_lost),
       .count_clear(count_clear),
       .overflow_clear(local_hit(
           local_wr, local_access, QW_COALESCE

@@ -15,6 +15,7 @@ module bn_regs_err
     input logic [HDR_W-1:0] local_hdr,
     input bn_err_evt_t npt_err,
     input logic egress_drop,
+    input logic egress_lost,
 
     // Register access
     input  logic [NUM_COUNTERS-1:0]       count_clear,
@@ -52,6 +53,7 @@ module bn_regs_err
   logic npt_valid_q;
   report_t npt_q;
   logic drop_q;
+  logic lost_q;
 
   logic [NUM_COUNTERS-1:0][INC_W-1:0] increment;
   logic [NUM_COUNTERS-1:0][31:0] count_q;
@@ -84,10 +86,12 @@ module bn_regs_err
       local_valid_q <= 1'b0;
       npt_valid_q   <= 1'b0;
       drop_q        <= 1'b0;
+      lost_q        <= 1'b0;
     end else begin
       local_valid_q <= local_valid;
       npt_valid_q   <= npt_err.valid;
       drop_q        <= egress_drop;
+      lost_q        <= egress_lost;
     end
   end
 
@@ -110,6 +114,9 @@ module bn_regs_err
       increment[counter_of(npt_q.kind)] = increment[counter_of(npt_q.kind)] + INC_W'(1);
     end
     if (drop_q) begin
+      increment[IDX_PEER_DROP] = increment[IDX_PEER_DROP] + INC_W'(1);
+    end
+    if (lost_q) begin
       increment[IDX_PEER_DROP] = increment[IDX_PEER_DROP] + INC_W'(1);
     end
   end

@@ -370,6 +370,8 @@ module bn_top
   logic ba_npt_cpl_held;
   logic a_tx_gen_pending;
   logic b_tx_gen_pending;
+  logic a_tx_p_lost;
+  logic b_tx_p_lost;
   logic a_msix_pending;
   logic b_msix_pending;
   bn_err_evt_t ab_npt_err;
@@ -515,6 +517,7 @@ module bn_top
       .int_rd_slot (a_int_rd_slot.giver),
       .npt_err     (ba_npt_err),
       .egress_drop (ba_rd_drop),
+      .egress_lost (a_tx_p_lost),
       .msix_valid  (a_msix_valid),
       .msix_vector (a_msix_vector),
       .msix_ready  (a_msix_ready),
@@ -545,6 +548,7 @@ module bn_top
       .rsp_in     (a_reg_rsp.dst),
       .int_op     (a_int_op.src),
       .gen_pending(a_tx_gen_pending),
+      .p_lost     (a_tx_p_lost),
       .egr_req    (a_tx_egr_req)
   );
 
@@ -626,6 +630,7 @@ module bn_top
       .int_rd_slot (b_int_rd_slot.giver),
       .npt_err     (ab_npt_err),
       .egress_drop (ab_rd_drop),
+      .egress_lost (b_tx_p_lost),
       .msix_valid  (b_msix_valid),
       .msix_vector (b_msix_vector),
       .msix_ready  (b_msix_ready),
@@ -656,6 +661,7 @@ module bn_top
       .rsp_in     (b_reg_rsp.dst),
       .int_op     (b_int_op.src),
       .gen_pending(b_tx_gen_pending),
+      .p_lost     (b_tx_p_lost),
       .egr_req    (b_tx_egr_req)
   );
 

@@ -34,6 +34,7 @@ module bn_tx
     bn_hdr_if.src int_op,
 
     output logic gen_pending,
+    output logic p_lost,
     output logic egr_req
 );
 
@@ -137,6 +138,7 @@ module bn_tx
   logic [HDR_W-1:0] int_hdr_q;
   bn_meta_t int_meta_q;
   logic p_sent_q;
+  logic p_lost_q;
 
   assign link_down = (link == LINK_DOWN);
 
@@ -436,9 +438,11 @@ module bn_tx
     if (rst) begin
       int_valid_q <= 1'b0;
       p_sent_q    <= 1'b0;
+      p_lost_q    <= 1'b0;
     end else begin
       int_valid_q <= p_handoff || np_handoff;
       p_sent_q <= (taken_src[SRC_P] && taken_eop) || p_handoff || (p_drop && head_eop[SRC_P]);
+      p_lost_q <= p_drop && head_eop[SRC_P];
     end
   end
 
@@ -466,6 +470,9 @@ module bn_tx
   assign int_op.hdr = int_hdr_q;
   assign int_op.meta = int_meta_q;
   assign egr.p_sent = p_sent_q && !rst;
+
+  // Count a discarded write once, at its last beat
+  assign p_lost = p_lost_q && !rst;
 
   // Report status to bn_pm, from registered state and the input valids only
   assign gen_pending = gen_slots_used;
