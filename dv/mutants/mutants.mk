@@ -1,8 +1,10 @@
 # Mutant run: make mutants
 #
 # Every row of dv/mutants/mutants.tsv is applied to its own copy of the tree
-# and run against its test. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall
-# clock per row) can be set on the command line.
+# and run against its catching run, after the unmutated tree has run the same
+# catching runs. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row) can
+# be set on the command line. The builds share objects through ccache when it
+# is installed.
 
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_LIMIT ?= 1500

@@ -2,9 +2,10 @@
 # Mutant run
 #
 # Usage: dv/mutants/run.sh [id]
-# Without an id, every row of dv/mutants/mutants.tsv runs, side by side with
-# the unmutated tree against the same tests. Each run works in its own copy
-# under build/mutants and never writes to rtl/ or dv/.
+# Without an id, the unmutated tree runs every catching run first, then every
+# row of dv/mutants/mutants.tsv runs. A catching run is test-npt or a run of
+# dv/dv.mk as build/run, optionally narrowed to build/run/test+test. Each run
+# works in its own copy under build/mutants and never writes to rtl/ or dv/.
 
 set -u
 self=$(realpath "$0")
@@ -14,6 +15,48 @@ table=dv/mutants/mutants.tsv
 out=${MUTANT_BUILD:-build/mutants}
 limit=${MUTANT_LIMIT:-1500}
 jobs=${MUTANT_JOBS:-$(nproc)}
+export TMPDIR=${TMPDIR:-/tmp}
+
+# Build at -O0, because a mutant build runs only its short catching tests.
+# Every unmutated object is shared through ccache, which must not compare the
+# mtimes of the freshly generated headers.
+value_of() {
+  make -s --no-print-directory "$@" --eval 'print-%: ; @echo $($*)'
+}
+
+# Seconds left before the deadline of the caller, at least one
+left() {
+  local seconds=$((deadline - SECONDS))
+  [ $seconds -gt 0 ] || seconds=1
+  echo $seconds
+}
+if [ -z "${MUTANT_VERILATOR:-}" ]; then
+  MUTANT_VERILATOR="$(value_of print-DV_VERILATOR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
+  export MUTANT_VERILATOR
+fi
+if command -v ccache > /dev/null; then
+  mkdir -p "$out"
+  export OBJCACHE=ccache CCACHE_DIR=$(realpath "$out")/ccache CCACHE_BASEDIR=$(realpath "$out")
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+else
+  echo "mutants: ccache not found, every build compiles in full"
+fi
+
+# Wait for session pid, and end every process in it at the first line of log
+# that matches pattern or at the deadline of the caller. The whole session is
+# ended because timeout puts the simulator in a process group of its own.
+watch() {
+  local pid=$1 log=$2 pattern=$3 members
+  while kill -0 "$pid" 2> /dev/null; do
+    if grep -qE "$pattern" "$log" 2> /dev/null || [ $SECONDS -ge "$deadline" ]; then
+      members=$(ps -o pid= -s "$pid")
+      [ -z "$members" ] || kill $members 2> /dev/null
+      break
+    fi
+    sleep 1
+  done
+  wait "$pid" 2> /dev/null
+}
 
 # Copy what the tests need, once, so that every run sees the same sources
 snapshot() {
@@ -26,56 +69,116 @@ snapshot() {
   cp syn/syn.mk "$out/tree/syn/"
 }
 
-# Run tests of one build in a copy, and print passed, failed, not built or timed out.
-# A check that failed before the wall-clock limit still counts as failed.
+# Tests of a catching run config/run[/test+test], one a line with its seed
+tests_of() {
+  local config=${1%%/*} rest=${1#*/} run entry seed list
+  run=${rest%%/*}
+  entry=$(value_of "print-DV_RUNS_$config" | tr ' ' '\n' | awk -F: -v run="$run" '$1 == run')
+  [ -n "$entry" ] || return 1
+  seed=$(cut -d: -f2 <<<"$entry")
+  list=$(cut -d: -f3 <<<"$entry")
+  [ "$rest" = "$run" ] || list=${rest#*/}
+  tr '+' '\n' <<<"$list" | awk -v seed="$seed" 'NF { print seed, $1 }'
+}
+
+# Run the bn_npt unit configurations one at a time and stop at the first failed check.
+# Print passed, failed, not built, no verdict or timed out.
+run_npt() {
+  local dir=$1 deadline=$2 config unit pid verdict=passed
+  for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
+    unit=$dir/build/npt-unit/$config
+    echo "mutants: $dir test-npt $config" >> "$dir/test.log"
+    timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk BUILD=build \
+      "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
+    if [ ! -x "$unit/Vtb_npt" ]; then
+      if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
+      return
+    fi
+    rm -f "$unit/run.log"
+    (cd "$unit" && exec setsid ./Vtb_npt +verilator+seed+1 > run.log 2>&1) &
+    pid=$!
+    watch "$pid" "$unit/run.log" '^FAIL|error at cycle|Assertion failed'
+    if grep -qE '^FAIL|error at cycle|Assertion failed' "$unit/run.log"; then verdict=failed
+    elif grep -qE '^[0-9]+ passed, 0 failed' "$unit/run.log"; then verdict=passed
+    elif [ $SECONDS -ge "$deadline" ]; then verdict="timed out"
+    else verdict="no verdict"; fi
+    grep -E '^(PASS|FAIL)|error at cycle|Assertion failed' "$unit/run.log" >> "$dir/test.log"
+    [ "$verdict" = passed ] || break
+  done
+  echo "$verdict"
+}
+
+# Run the tests of one catching run one at a time and stop at the first failed
+# check. A failed check, an assertion, a protocol error or the testbench's own
+# time limit fails a test. The wall clock never does.
+# Print passed, failed, not built, no verdict or timed out.
 run_tests() {
-  local dir=$1 config=$2 targets=() test rc
-  shift 2
-  if [ "$config" = npt ]; then
-    timeout "$limit" make -C "$dir" -f dv/unit/npt/npt.mk BUILD=build test-npt > "$dir/test.log" 2>&1
-    rc=$?
-    if ! grep -q '^test-npt: running' "$dir/test.log"; then
-      if [ $rc -eq 124 ]; then echo "timed out"; else echo "not built"; fi
-    elif grep -qE '^FAIL|stopped early' "$dir/test.log"; then echo failed
-    elif [ $rc -eq 124 ]; then echo "timed out"
-    elif [ $rc -eq 0 ]; then echo passed
-    else echo failed; fi
+  local dir=$1 catch=$2 deadline=$3 config run seed test result sim log pid verdict=passed
+  config=${catch%%/*}
+  run=${catch#*/}
+  run=${run%%/*}
+  timeout "$(left)" make -C "$dir" BUILD=build "DV_VERILATOR=$MUTANT_VERILATOR" \
+    "build/dv/$config/Vbn_tb_top" > "$dir/test.log" 2>&1
+  if [ ! -x "$dir/build/dv/$config/Vbn_tb_top" ]; then
+    if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
     return
   fi
-
-  for test in "$@"; do
-    targets+=("build/dv/$config/${test#*/}.result")
-  done
-  timeout "$limit" make -C "$dir" BUILD=build "${targets[@]}" > "$dir/test.log" 2>&1
-  rc=$?
-  if [ ! -x "$dir/build/dv/$config/Vbn_tb_top" ]; then
-    if [ $rc -eq 124 ]; then echo "timed out"; else echo "not built"; fi
-  elif (cd "$dir" && cat "${targets[@]}" 2>/dev/null) | grep -q '^FAILED'; then echo failed
-  elif [ $rc -eq 124 ]; then echo "timed out"
-  elif (cd "$dir" && cat "${targets[@]}" 2>/dev/null) | grep -q '^PASSED'; then echo passed
-  else echo failed; fi
+  while read -r seed test; do
+    result=$dir/build/dv/$config/$run.result
+    sim=$dir/build/dv/$config/$run.log
+    rm -f "$result" "$sim"
+    setsid make -C "$dir" BUILD=build "DV_VERILATOR=$MUTANT_VERILATOR" \
+      "DV_RUNS_$config=$run:$seed:$test" "build/dv/$config/$run.result" >> "$dir/test.log" 2>&1 &
+    pid=$!
+    watch "$pid" "$sim" 'Assertion failed|CHECK FAILED| ERROR |^FAILED '
+    log=$dir/$config.$run.$test.log
+    cp "$sim" "$log" 2> /dev/null
+    if grep -qE '^FAILED|^BROKEN .*\(time limit' "$result" 2> /dev/null; then verdict=failed
+    elif grep -qE 'Assertion failed|CHECK FAILED| ERROR ' "$log" 2> /dev/null; then verdict=failed
+    elif grep -q '^PASSED' "$result" 2> /dev/null; then verdict=passed
+    elif [ $SECONDS -ge "$deadline" ]; then verdict="timed out"
+    else verdict="no verdict"; fi
+    echo "mutants: $dir $config/$run/$test $verdict" >> "$dir/test.log"
+    [ "$verdict" = passed ] || break
+  done < <(cd "$dir" && tests_of "$catch")
+  echo "$verdict"
 }
 
-config_of() {
-  if [ "$1" = test-npt ]; then echo npt; else echo "${1%/*}"; fi
+# Catching runs of the rows, or of those of one build (base-<config>), one a line
+catching_runs() {
+  awk -F'\t' -v config="${1:-}" '!/^#/ && (config == "" || index($7, config "/") == 1) { print $7 }' "$table" \
+    | sort -u
 }
 
-# Run one row, or the unmutated tree against every test of one build (base-<config>)
+# Run one row, or the unmutated tree against every catching run (base-<config>)
 run_one() {
-  local id=$1 dir=$out/$1 file line kind old new test text status start=$SECONDS
+  local id=$1 dir=$out/$1 file line kind old new catch text status start=$SECONDS deadline
+  deadline=$((SECONDS + limit))
   rm -rf "$dir"
   cp -r "$out/tree" "$dir"
 
+  if [ "$id" = base-npt ]; then
+    status=$(run_npt "$dir" "$deadline")
+    echo "$status" > "$dir/status"
+    echo "mutants: $id unmutated $status ($((SECONDS - start)) s)"
+    return
+  fi
   if [[ $id == base-* ]]; then
-    local config=${id#base-}
-    status=$(run_tests "$dir" "$config" $(awk -F'\t' -v config="$config" '
-      !/^#/ { c = ($7 == "test-npt") ? "npt" : $7; sub(/\/.*/, "", c); if (c == config) print $7 }' "$table" | sort -u))
+    status=passed
+    for catch in $(catching_runs "${id#base-}"); do
+      if ! (cd "$dir" && tests_of "$catch" > /dev/null); then
+        status="no run $catch"
+        break
+      fi
+      status=$(run_tests "$dir" "$catch" "$deadline")
+      [ "$status" = passed ] || break
+    done
     echo "$status" > "$dir/status"
     echo "mutants: $id unmutated $status ($((SECONDS - start)) s)"
     return
   fi
 
-  IFS=$'\t' read -r _ file line kind old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ file line kind old new catch < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "${file:-}" ]; then
     echo "mutants: no row $id in $table"
     return 1
@@ -96,18 +199,24 @@ run_one() {
   fi
   if [ "$text" != "$old" ]; then
     status="line gone"
+  elif [ "$catch" != test-npt ] && ! (cd "$dir" && tests_of "$catch" > /dev/null); then
+    status="no run $catch"
   else
     NEW=$new awk -v line="$line" 'NR == line { match($0, /^ */); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } 1' \
       "$out/tree/$file" > "$dir/$file"
-    case $(run_tests "$dir" "$(config_of "$test")" "$test") in
+    if [ "$catch" = test-npt ]; then
+      status=$(run_npt "$dir" "$deadline")
+    else
+      status=$(run_tests "$dir" "$catch" "$deadline")
+    fi
+    case $status in
       failed) status=killed ;;
       passed) status=survived ;;
       "timed out") status="survived (wall-clock limit)" ;;
-      *) status="not built" ;;
     esac
   fi
   echo "$status" > "$dir/status"
-  echo "mutants: $id $file:$line $test $status ($((SECONDS - start)) s)"
+  echo "mutants: $id $file:$line $catch $status ($((SECONDS - start)) s)"
 }
 
 if [ $# -gt 0 ]; then
@@ -117,14 +226,16 @@ if [ $# -gt 0 ]; then
   exit
 fi
 
-# Run the unmutated builds first in the queue, then every row whose test matches MUTANT_TESTS
+# Run the unmutated builds first, so that ccache holds their objects, then
+# every row whose catching run matches MUTANT_TESTS
 mkdir -p "$out"
 snapshot
 select=${MUTANT_TESTS:-.}
 ids=$(awk -F'\t' -v select="$select" '!/^#/ && $7 ~ select { print $1 }' "$table")
-bases=$(awk -F'\t' -v select="$select" '!/^#/ && $7 ~ select { c = ($7 == "test-npt") ? "npt" : $7; sub(/\/.*/, "", c); print "base-" c }' "$table" | sort -u)
+bases=$(awk -F'\t' -v select="$select" '!/^#/ && $7 ~ select { c = $7; sub(/\/.*/, "", c); if (c == "test-npt") c = "npt"; print "base-" c }' "$table" | sort -u)
 echo "mutants: $(echo $ids | wc -w) rows and $(echo $bases | wc -w) unmutated builds, $jobs at a time, limit $limit s each"
-printf '%s\n' $bases $ids | MUTANT_WORKER=1 xargs -P "$jobs" -I{} "$self" {}
+printf '%s\n' $bases | MUTANT_WORKER=1 xargs -P "$jobs" -I{} "$self" {}
+printf '%s\n' $ids | MUTANT_WORKER=1 xargs -P "$jobs" -I{} "$self" {}
 
 # Sum up
 killed=0 survived=0 waived=0 not_built=0 gone=0 base_failed=0
@@ -151,5 +262,5 @@ for id in $ids; do
   esac
 done
 [ $gone -eq 0 ] || echo "mutants: $gone rows whose line is gone"
-echo "$killed killed, $survived survived, $waived waived, $not_built not built"
+echo "$killed killed, $survived survived, $waived waived, $not_built not built or without a verdict"
 [ $survived -eq 0 ] && [ $not_built -eq 0 ] && [ $gone -eq 0 ] && [ $base_failed -eq 0 ]
