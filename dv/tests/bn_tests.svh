@@ -85,6 +85,7 @@ class bn_tests #(
       "idle_gaps": test_idle_gaps();
       "ro_cpl": test_ro_cpl();
       "cpl_reg_mix": test_cpl_reg_mix();
+      "reg_upper": test_reg_upper();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1343,5 +1344,45 @@ class bn_tests #(
       cycles(4, 0);
     end
     env.drain();
+  endtask
+
+  // One-dword reads of the upper dword of each register pair, with bit 31 set
+  task test_reg_upper();
+    setup(1'b0);
+    for (int s = 0; s < 2; s++) begin
+      say($sformatf("write upper dwords with bit 31 set on side %0d", s));
+      env.reg_write(s, REG_BAR2_XLAT_HI, 32'h8000_0000 | 32'(s + 1));
+      env.reg_write(s, REG_DB_MASK, 32'h8000_0001);
+      for (int i = 1; i < 8; i += 2)
+      env.reg_write(s, REG_SPAD + 13'(4 * i), 32'h8000_0000 | 32'(16 * s + i));
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      env.reg_write(s, REG_SEG_TABLE + 13'(8 * seg) + 13'd4, 32'h8000_0000 | 32'(seg));
+
+      say("read them back one dword at a time");
+      void'(env.reg_read(s, REG_BAR2_XLAT_HI));
+      void'(env.reg_read(s, REG_DB_MASK));
+      for (int i = 1; i < 8; i += 2) void'(env.reg_read(s, REG_SPAD + 13'(4 * i)));
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      void'(env.reg_read(s, REG_SEG_TABLE + 13'(8 * seg) + 13'd4));
+      for (int unsigned r = 1; r < env.model.num_rids; r += 2)
+      void'(env.reg_read(s, REG_RID_TABLE + 13'(4 * r)));
+      env.drain();
+    end
+
+    say("read the peer scratchpads one dword at a time");
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 1; i < 8; i += 2) void'(env.reg_read(s, REG_PEER_SPAD + 13'(4 * i)));
+    end
+    env.drain();
+
+    say("restore the translation bases and the mask");
+    for (int s = 0; s < 2; s++) begin
+      env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0);
+      env.reg_write(s, REG_DB_MASK, 32'h0);
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      env.set_seg(s, seg, env.seg_base(s, seg), 1'b1);
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "every register read completed");
   endtask
 endclass
