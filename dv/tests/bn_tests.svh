@@ -86,6 +86,7 @@ class bn_tests #(
       "ro_cpl": test_ro_cpl();
       "cpl_reg_mix": test_cpl_reg_mix();
       "reg_upper": test_reg_upper();
+      "l1_peer_reset": test_l1_peer_reset();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1384,5 +1385,49 @@ class bn_tests #(
     end
     env.drain();
     env.check(env.sb.pending() == 0, "every register read completed");
+  endtask
+
+  // L1 permit of side B while side A is held in reset
+  task test_l1_peer_reset();
+    int unsigned waited;
+    setup(1'b0);
+    for (int k = 0; k < 8; k++) void'(env.write(0, BAR2 + off(256 * k), 256, BAR_2));
+    env.drain();
+
+    say("hold side A in reset while side B is idle");
+    env.sb.lossy = '{1, 1};
+    env.ctrl[0].vif.rst_n = 1'b0;
+    env.ctrl[0].abort_rx();
+    cycles(5, 0);
+    env.model.side[0].reset();
+    env.model.side[0].in_reset = 1'b1;
+    env.ctrl[0].rx_queue.delete();
+    waited = 0;
+    while (!env.ctrl[1].vif.l1_permit && waited < 400) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.ctrl[1].vif.l1_permit, $sformatf(
+              "side B permits L1 %0d cycles into side A's reset (L1_HYST %0d)", waited,
+              env.model.side[1].l1_hyst));
+    cycles(200, 1);
+    env.check(env.ctrl[1].vif.l1_permit, "side B still permits L1 while side A is in reset");
+
+    say("release side A and check clean traffic");
+    env.ctrl[0].vif.rst_n = 1'b1;
+    while (env.ctrl[0].vif.rst) cycles(1, 0);
+    env.model.side[0].in_reset = 1'b0;
+    cycles(200, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+    env.configure(0);
+    env.drain();
+    for (int k = 0; k < 8; k++) begin
+      void'(env.write(0, BAR2 + off(512 * k), 512, BAR_2));
+      void'(env.write(1, BAR2 + off(512 * k), 512, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "traffic after the reset of side A is exact");
   endtask
 endclass
