@@ -87,6 +87,7 @@ class bn_tests #(
       "cpl_reg_mix": test_cpl_reg_mix();
       "reg_upper": test_reg_upper();
       "l1_peer_reset": test_l1_peer_reset();
+      "cpl_flush": test_cpl_flush();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1429,5 +1430,35 @@ class bn_tests #(
     end
     env.drain();
     env.check(env.sb.pending() == 0, "traffic after the reset of side A is exact");
+  endtask
+
+  // Completions with data queued toward side A when its link goes down
+  task test_cpl_flush();
+    setup();
+    say("side A reads side B with its completion ready low");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+    for (int k = 0; k < 8; k++) void'(env.read(0, BAR2 + off(512 * k), 512, BAR_2));
+    cycles(2000, 0);
+
+    say("side A link down with the completions queued toward it");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(300, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads and writes after the link returns");
+    for (int k = 0; k < 16; k++) begin
+      void'(env.read(0, BAR2 + off(32'h8000 + 256 * k), 256 - 4 * (k % 3), BAR_2));
+      void'(env.write(0, BAR2 + off(32'h1_0000 + 256 * k), 256, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "completions after the link returned are exact");
   endtask
 endclass
