@@ -88,6 +88,7 @@ class bn_tests #(
       "reg_upper": test_reg_upper();
       "l1_peer_reset": test_l1_peer_reset();
       "cpl_flush": test_cpl_flush();
+      "np_discard": test_np_discard();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1460,5 +1461,49 @@ class bn_tests #(
     end
     env.drain();
     env.check(env.sb.pending() == 0, "completions after the link returned are exact");
+  endtask
+
+  // Reads from side A queued toward side B when side A's link goes down
+  task test_np_discard();
+    setup();
+    say("reads from side A wait behind side B's NP ready");
+    env.ctrl[1].tx_ready_pct[1] = 0;
+    for (int k = 0; k < 12; k++) void'(env.read(0, BAR2 + off(256 * k), 64, BAR_2));
+    cycles(400, 0);
+
+    say("side A link down, then side B takes reads again");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(200, 0);
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    cycles(2000, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads from side A after its link returns, with side B's NP ready low at times");
+    env.ctrl[1].tx_ready_pct[1] = 20;
+    for (int k = 0; k < 40; k++) void'(env.read(0, BAR2 + off(32'h8000 + 128 * k), 128, BAR_2));
+    env.drain();
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    env.check(env.sb.pending() == 0, "reads after the link returned all completed");
+    check_l1_permit(1);
+  endtask
+
+  // An idle side raises its L1 permit once L1_HYST idle cycles have passed
+  task check_l1_permit(int s);
+    int unsigned waited;
+    waited = 0;
+    while (!env.ctrl[s].vif.l1_permit && waited < 200) begin
+      cycles(1, s);
+      waited++;
+    end
+    env.check(env.ctrl[s].vif.l1_permit, $sformatf(
+              "idle side %0d permits L1 after %0d more cycles (L1_HYST %0d)", s, waited,
+              env.model.side[s].l1_hyst));
   endtask
 endclass
