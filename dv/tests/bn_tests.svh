@@ -89,6 +89,7 @@ class bn_tests #(
       "l1_peer_reset": test_l1_peer_reset();
       "cpl_flush": test_cpl_flush();
       "np_discard": test_np_discard();
+      "cpl_flush_short": test_cpl_flush_short();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1505,5 +1506,34 @@ class bn_tests #(
     env.check(env.ctrl[s].vif.l1_permit, $sformatf(
               "idle side %0d permits L1 after %0d more cycles (L1_HYST %0d)", s, waited,
               env.model.side[s].l1_hyst));
+  endtask
+
+  // Single-beat completions queued toward side A when its link goes down, few
+  // enough that bn_npt never waits to hand one over
+  task test_cpl_flush_short();
+    setup();
+    say("side A reads side B with its completion ready low");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+    for (int k = 0; k < 8; k++) void'(env.read(0, BAR2 + off(512 * k), 64, BAR_2));
+    cycles(1500, 0);
+
+    say("side A link down with the completions queued toward it");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(300, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads after the link returns");
+    for (int k = 0; k < 24; k++)
+    void'(env.read(0, BAR2 + off(32'h8000 + 256 * k), 64 + 64 * (k % 4), BAR_2));
+    env.drain();
+    env.check(env.sb.pending() == 0, "completions after the link returned are exact");
   endtask
 endclass
