@@ -90,6 +90,7 @@ class bn_tests #(
       "cpl_flush": test_cpl_flush();
       "np_discard": test_np_discard();
       "cpl_flush_short": test_cpl_flush_short();
+      "credit_tight": test_credit_tight();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1535,5 +1536,28 @@ class bn_tests #(
     void'(env.read(0, BAR2 + off(32'h8000 + 256 * k), 64 + 64 * (k % 4), BAR_2));
     env.drain();
     env.check(env.sb.pending() == 0, "completions after the link returned are exact");
+  endtask
+
+  // Single-beat TLPs back to back against a few header credits
+  task test_credit_tight();
+    setup();
+    say("side B advertises 3 posted and 2 non-posted header credits, returned late");
+    env.ctrl[1].cred_adv[0] = 3;
+    env.ctrl[1].cred_adv[2] = 2;
+    env.ctrl[1].cred_delay = 40;
+    cycles(10, 1);
+    for (int k = 0; k < 48; k++) begin
+      void'(env.write(0, BAR2 + off(64 * k), 4, BAR_2));
+      if (k % 3 == 0) void'(env.read(0, BAR2 + off(32'h8000 + 64 * k), 4, BAR_2));
+    end
+    env.drain();
+    say("the same with the header credits of side B returned at once");
+    env.ctrl[1].cred_delay = 1;
+    for (int k = 0; k < 48; k++) void'(env.write(0, BAR2 + off(64 * k), 4, BAR_2));
+    env.drain();
+    env.ctrl[1].cred_adv[0] = 64;
+    env.ctrl[1].cred_adv[2] = 64;
+    env.ctrl[1].cred_delay = 20;
+    env.check(env.sb.pending() == 0, "every TLP left within the advertised credits");
   endtask
 endclass
