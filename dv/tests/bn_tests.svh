@@ -91,6 +91,7 @@ class bn_tests #(
       "np_discard": test_np_discard();
       "cpl_flush_short": test_cpl_flush_short();
       "credit_tight": test_credit_tight();
+      "cpl_glitch": test_cpl_glitch();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1559,5 +1560,46 @@ class bn_tests #(
     env.ctrl[1].cred_adv[2] = 64;
     env.ctrl[1].cred_delay = 20;
     env.check(env.sb.pending() == 0, "every TLP left within the advertised credits");
+  endtask
+
+  // Link of side A down for a few cycles in the middle of a completion toward it
+  task test_cpl_glitch();
+    int unsigned waited;
+    int unsigned round;
+    setup();
+    env.completer_split[1] = 512;
+    round = 0;
+    for (int length = 2; length <= 4; length++) begin
+      for (int d = 0; d < 8; d++) begin
+        say($sformatf("link down for %0d cycles, %0d cycles into a completion", length, d));
+        void'(env.read(0, BAR2 + off(512 * round), 512, BAR_2));
+        waited = 0;
+        while (!(env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL) && waited < 3000) begin
+          cycles(1, 0);
+          waited++;
+        end
+        env.check(env.ctrl[0].tx_in_tlp, "a completion toward side A started");
+        cycles(d, 0);
+        env.sb.lossy = '{1, 1};
+        env.model.side[0].link = LINK_DOWN;
+        env.ctrl[0].set_link(LINK_DOWN);
+
+        // The controller discards the partial TLP once its readies are low, which
+        // its model leaves to the test
+        cycles(2, 0);
+        env.ctrl[0].tx_in_tlp = 1'b0;
+        cycles(length - 2, 0);
+        env.model.side[0].link = LINK_L0;
+        env.ctrl[0].set_link(LINK_L0);
+        cycles(300, 0);
+        env.sb.flush(0);
+        env.sb.flush(1);
+        env.sb.lossy = '{0, 0};
+        void'(env.read(0, BAR2 + off(32'h4_0000 + 512 * round), 256, BAR_2));
+        env.drain(4000);
+        round++;
+      end
+    end
+    env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
 endclass
