@@ -92,6 +92,7 @@ class bn_tests #(
       "cpl_flush_short": test_cpl_flush_short();
       "credit_tight": test_credit_tight();
       "cpl_glitch": test_cpl_glitch();
+      "gen_burst": test_gen_burst();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1601,5 +1602,28 @@ class bn_tests #(
       end
     end
     env.check(env.sb.pending() == 0, "every read after a glitch completed");
+  endtask
+
+  // Completions made by the bridge queued behind a low completion ready, then sent back to back
+  task test_gen_burst();
+    setup();
+    env.reg_write(0, REG_BAR2_LIMIT, 32'h0000_8000);
+    env.drain();
+    for (int round = 0; round < 4; round++) begin
+      say($sformatf("UR completions and register reads held at side A, round %0d", round));
+      env.ctrl[0].tx_ready_pct[2] = 0;
+      for (int k = 0; k < 3; k++) begin
+        void'(env.read(0, BAR2 + off(32'h8000 + 64 * k), 64, BAR_2));
+        void'(env.reg_read(0, REG_SPAD + 13'(4 * ((round + k) % 8))));
+        void'(env.read(0, BAR2 + off(64 * k), 64, BAR_2, 16'h4321));
+      end
+      cycles(300, 0);
+      env.ctrl[0].tx_ready_pct[2] = (round % 2 == 0) ? 100 : 60;
+      env.drain();
+    end
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    env.reg_write(0, REG_BAR2_LIMIT, 32'h0010_0000);
+    env.drain();
+    env.check(env.sb.pending() == 0, "every completion made by the bridge arrived once");
   endtask
 endclass
