@@ -35,7 +35,8 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   ro_cpl:51:ro_cpl+cpl_reg_mix reg_upper:52:reg_upper \
   l1_peer_reset:53:l1_peer_reset cpl_flush:54:cpl_flush \
   np_discard:55:np_discard cpl_flush_short:56:cpl_flush_short \
-  credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst
+  credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
+  cpl_glitch_short:60:cpl_glitch_short
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads

@@ -93,6 +93,7 @@ class bn_tests #(
       "credit_tight": test_credit_tight();
       "cpl_glitch": test_cpl_glitch();
       "gen_burst": test_gen_burst();
+      "cpl_glitch_short": test_cpl_glitch_short();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1625,5 +1626,40 @@ class bn_tests #(
     env.reg_write(0, REG_BAR2_LIMIT, 32'h0010_0000);
     env.drain();
     env.check(env.sb.pending() == 0, "every completion made by the bridge arrived once");
+  endtask
+
+  // Link of side A down for a single cycle in the middle of a completion toward it
+  task test_cpl_glitch_short();
+    int unsigned waited;
+    setup();
+    env.completer_split[1] = 512;
+    for (int d = 0; d < 8; d++) begin
+      say($sformatf("link down for one cycle, %0d cycles into a completion", d));
+      void'(env.read(0, BAR2 + off(512 * d), 512, BAR_2));
+      waited = 0;
+      while (!(env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL) && waited < 3000) begin
+        cycles(1, 0);
+        waited++;
+      end
+      env.check(env.ctrl[0].tx_in_tlp, "a completion toward side A started");
+      cycles(d, 0);
+      env.sb.lossy = '{1, 1};
+      env.model.side[0].link = LINK_DOWN;
+      env.ctrl[0].set_link(LINK_DOWN);
+
+      // Step past the controller's own clock edge, then discard the partial TLP
+      cycles(1, 0);
+      #0.1;
+      env.ctrl[0].tx_in_tlp = 1'b0;
+      env.model.side[0].link = LINK_L0;
+      env.ctrl[0].set_link(LINK_L0);
+      cycles(300, 0);
+      env.sb.flush(0);
+      env.sb.flush(1);
+      env.sb.lossy = '{0, 0};
+      void'(env.read(0, BAR2 + off(32'h4_0000 + 512 * d), 256, BAR_2));
+      env.drain(4000);
+    end
+    env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
 endclass
