@@ -17,9 +17,7 @@ limit=${MUTANT_LIMIT:-1500}
 jobs=${MUTANT_JOBS:-$(nproc)}
 export TMPDIR=${TMPDIR:-/tmp}
 
-# Build at -O0, because a mutant build runs only its short catching tests.
-# Every unmutated object is shared through ccache, which must not compare the
-# mtimes of the freshly generated headers.
+# Value of a make variable
 value_of() {
   make -s --no-print-directory "$@" --eval 'print-%: ; @echo $($*)'
 }
@@ -30,6 +28,10 @@ left() {
   [ $seconds -gt 0 ] || seconds=1
   echo $seconds
 }
+
+# Build at -O0, because a mutant build runs only its short catching tests.
+# Every unmutated object is shared through ccache, which must not compare the
+# mtimes of the freshly generated headers.
 if [ -z "${MUTANT_VERILATOR:-}" ]; then
   MUTANT_VERILATOR="$(value_of print-DV_VERILATOR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
   export MUTANT_VERILATOR
