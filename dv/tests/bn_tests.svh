@@ -91,6 +91,15 @@ class bn_tests #(
       "reset_held_edge": test_reset_held_edge();
       "down_drain": test_down_drain();
       "l1_every_offset": test_l1_every_offset();
+      "reg_upper": test_reg_upper();
+      "l1_peer_reset": test_l1_peer_reset();
+      "cpl_flush": test_cpl_flush();
+      "np_discard": test_np_discard();
+      "cpl_flush_short": test_cpl_flush_short();
+      "credit_tight": test_credit_tight();
+      "cpl_glitch": test_cpl_glitch();
+      "gen_burst": test_gen_burst();
+      "cpl_glitch_short": test_cpl_glitch_short();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -2295,5 +2304,312 @@ class bn_tests #(
       env.completer_latency[y] = 200.0;
     end
     say($sformatf("the link reached L1 with work pending at %0d of 98 offsets", entered));
+  // One-dword reads of the upper dword of each register pair, with bit 31 set
+  task test_reg_upper();
+    setup(1'b0);
+    for (int s = 0; s < 2; s++) begin
+      say($sformatf("write upper dwords with bit 31 set on side %0d", s));
+      env.reg_write(s, REG_BAR2_XLAT_HI, 32'h8000_0000 | 32'(s + 1));
+      env.reg_write(s, REG_DB_MASK, 32'h8000_0001);
+      for (int i = 1; i < 8; i += 2)
+      env.reg_write(s, REG_SPAD + 13'(4 * i), 32'h8000_0000 | 32'(16 * s + i));
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      env.reg_write(s, REG_SEG_TABLE + 13'(8 * seg) + 13'd4, 32'h8000_0000 | 32'(seg));
+
+      say("read them back one dword at a time");
+      void'(env.reg_read(s, REG_BAR2_XLAT_HI));
+      void'(env.reg_read(s, REG_DB_MASK));
+      for (int i = 1; i < 8; i += 2) void'(env.reg_read(s, REG_SPAD + 13'(4 * i)));
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      void'(env.reg_read(s, REG_SEG_TABLE + 13'(8 * seg) + 13'd4));
+      for (int unsigned r = 1; r < env.model.num_rids; r += 2)
+      void'(env.reg_read(s, REG_RID_TABLE + 13'(4 * r)));
+      env.drain();
+    end
+
+    say("read the peer scratchpads one dword at a time");
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 1; i < 8; i += 2) void'(env.reg_read(s, REG_PEER_SPAD + 13'(4 * i)));
+    end
+    env.drain();
+
+    say("restore the translation bases and the mask");
+    for (int s = 0; s < 2; s++) begin
+      env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0);
+      env.reg_write(s, REG_DB_MASK, 32'h0);
+      for (int unsigned seg = 0; seg < env.model.num_segs; seg++)
+      env.set_seg(s, seg, env.seg_base(s, seg), 1'b1);
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "every register read completed");
+  endtask
+
+  // L1 permit of side B while side A is held in reset
+  task test_l1_peer_reset();
+    int unsigned waited;
+    setup(1'b0);
+    for (int k = 0; k < 8; k++) void'(env.write(0, BAR2 + off(256 * k), 256, BAR_2));
+    env.drain();
+
+    say("hold side A in reset while side B is idle");
+    env.sb.lossy = '{1, 1};
+    env.ctrl[0].vif.rst_n = 1'b0;
+    env.ctrl[0].abort_rx();
+    cycles(5, 0);
+    env.model.side[0].reset();
+    env.model.side[0].in_reset = 1'b1;
+    env.ctrl[0].rx_queue.delete();
+    waited = 0;
+    while (!env.ctrl[1].vif.l1_permit && waited < 400) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.ctrl[1].vif.l1_permit, $sformatf(
+              "side B permits L1 %0d cycles into side A's reset (L1_HYST %0d)", waited,
+              env.model.side[1].l1_hyst));
+    cycles(200, 1);
+    env.check(env.ctrl[1].vif.l1_permit, "side B still permits L1 while side A is in reset");
+
+    say("release side A and check clean traffic");
+    env.ctrl[0].vif.rst_n = 1'b1;
+    while (env.ctrl[0].vif.rst) cycles(1, 0);
+    env.model.side[0].in_reset = 1'b0;
+    cycles(200, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+    env.configure(0);
+    env.drain();
+    for (int k = 0; k < 8; k++) begin
+      void'(env.write(0, BAR2 + off(512 * k), 512, BAR_2));
+      void'(env.write(1, BAR2 + off(512 * k), 512, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "traffic after the reset of side A is exact");
+  endtask
+
+  // Completions with data queued toward side A when its link goes down
+  task test_cpl_flush();
+    setup();
+    say("side A reads side B with its completion ready low");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+    for (int k = 0; k < 8; k++) void'(env.read(0, BAR2 + off(512 * k), 512, BAR_2));
+    cycles(2000, 0);
+
+    say("side A link down with the completions queued toward it");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(300, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads and writes after the link returns");
+    for (int k = 0; k < 16; k++) begin
+      void'(env.read(0, BAR2 + off(32'h8000 + 256 * k), 256 - 4 * (k % 3), BAR_2));
+      void'(env.write(0, BAR2 + off(32'h1_0000 + 256 * k), 256, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "completions after the link returned are exact");
+  endtask
+
+  // Reads from side A queued toward side B when side A's link goes down
+  task test_np_discard();
+    setup();
+    say("reads from side A wait behind side B's NP ready");
+    env.ctrl[1].tx_ready_pct[1] = 0;
+    for (int k = 0; k < 12; k++) void'(env.read(0, BAR2 + off(256 * k), 64, BAR_2));
+    cycles(400, 0);
+
+    say("side A link down, then side B takes reads again");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(200, 0);
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    cycles(2000, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads from side A after its link returns, with side B's NP ready low at times");
+    env.ctrl[1].tx_ready_pct[1] = 20;
+    for (int k = 0; k < 40; k++) void'(env.read(0, BAR2 + off(32'h8000 + 128 * k), 128, BAR_2));
+    env.drain();
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    env.check(env.sb.pending() == 0, "reads after the link returned all completed");
+    check_l1_permit(1);
+  endtask
+
+  // An idle side raises its L1 permit once L1_HYST idle cycles have passed
+  task check_l1_permit(int s);
+    int unsigned waited;
+    waited = 0;
+    while (!env.ctrl[s].vif.l1_permit && waited < 200) begin
+      cycles(1, s);
+      waited++;
+    end
+    env.check(env.ctrl[s].vif.l1_permit, $sformatf(
+              "idle side %0d permits L1 after %0d more cycles (L1_HYST %0d)", s, waited,
+              env.model.side[s].l1_hyst));
+  endtask
+
+  // Single-beat completions queued toward side A when its link goes down, few
+  // enough that bn_npt never waits to hand one over
+  task test_cpl_flush_short();
+    setup();
+    say("side A reads side B with its completion ready low");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+    for (int k = 0; k < 8; k++) void'(env.read(0, BAR2 + off(512 * k), 64, BAR_2));
+    cycles(1500, 0);
+
+    say("side A link down with the completions queued toward it");
+    env.sb.lossy = '{1, 1};
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(300, 0);
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    cycles(500, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    say("reads after the link returns");
+    for (int k = 0; k < 24; k++)
+    void'(env.read(0, BAR2 + off(32'h8000 + 256 * k), 64 + 64 * (k % 4), BAR_2));
+    env.drain();
+    env.check(env.sb.pending() == 0, "completions after the link returned are exact");
+  endtask
+
+  // Single-beat TLPs back to back against a few header credits
+  task test_credit_tight();
+    setup();
+    say("side B advertises 3 posted and 2 non-posted header credits, returned late");
+    env.ctrl[1].cred_adv[0] = 3;
+    env.ctrl[1].cred_adv[2] = 2;
+    env.ctrl[1].cred_delay = 40;
+    cycles(10, 1);
+    for (int k = 0; k < 48; k++) begin
+      void'(env.write(0, BAR2 + off(64 * k), 4, BAR_2));
+      if (k % 3 == 0) void'(env.read(0, BAR2 + off(32'h8000 + 64 * k), 4, BAR_2));
+    end
+    env.drain();
+    say("the same with the header credits of side B returned at once");
+    env.ctrl[1].cred_delay = 1;
+    for (int k = 0; k < 48; k++) void'(env.write(0, BAR2 + off(64 * k), 4, BAR_2));
+    env.drain();
+    env.ctrl[1].cred_adv[0] = 64;
+    env.ctrl[1].cred_adv[2] = 64;
+    env.ctrl[1].cred_delay = 20;
+    env.check(env.sb.pending() == 0, "every TLP left within the advertised credits");
+  endtask
+
+  // Link of side A down for a few cycles in the middle of a completion toward it
+  task test_cpl_glitch();
+    int unsigned waited;
+    int unsigned round;
+    setup();
+    env.completer_split[1] = 512;
+    round = 0;
+    for (int length = 2; length <= 4; length++) begin
+      for (int d = 0; d < 8; d++) begin
+        say($sformatf("link down for %0d cycles, %0d cycles into a completion", length, d));
+        void'(env.read(0, BAR2 + off(512 * round), 512, BAR_2));
+        waited = 0;
+        while (!(env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL) && waited < 3000) begin
+          cycles(1, 0);
+          waited++;
+        end
+        env.check(env.ctrl[0].tx_in_tlp, "a completion toward side A started");
+        cycles(d, 0);
+        env.sb.lossy = '{1, 1};
+        env.model.side[0].link = LINK_DOWN;
+        env.ctrl[0].set_link(LINK_DOWN);
+
+        // The controller discards the partial TLP once its readies are low, which
+        // its model leaves to the test
+        cycles(2, 0);
+        env.ctrl[0].tx_in_tlp = 1'b0;
+        cycles(length - 2, 0);
+        env.model.side[0].link = LINK_L0;
+        env.ctrl[0].set_link(LINK_L0);
+        cycles(300, 0);
+        env.sb.flush(0);
+        env.sb.flush(1);
+        env.sb.lossy = '{0, 0};
+        void'(env.read(0, BAR2 + off(32'h4_0000 + 512 * round), 256, BAR_2));
+        env.drain(4000);
+        round++;
+      end
+    end
+    env.check(env.sb.pending() == 0, "every read after a glitch completed");
+  endtask
+
+  // Completions made by the bridge queued behind a low completion ready, then sent back to back
+  task test_gen_burst();
+    setup();
+    env.reg_write(0, REG_BAR2_LIMIT, 32'h0000_8000);
+    env.drain();
+    for (int round = 0; round < 4; round++) begin
+      say($sformatf("UR completions and register reads held at side A, round %0d", round));
+      env.ctrl[0].tx_ready_pct[2] = 0;
+      for (int k = 0; k < 3; k++) begin
+        void'(env.read(0, BAR2 + off(32'h8000 + 64 * k), 64, BAR_2));
+        void'(env.reg_read(0, REG_SPAD + 13'(4 * ((round + k) % 8))));
+        void'(env.read(0, BAR2 + off(64 * k), 64, BAR_2, 16'h4321));
+      end
+      cycles(300, 0);
+      env.ctrl[0].tx_ready_pct[2] = (round % 2 == 0) ? 100 : 60;
+      env.drain();
+    end
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    env.reg_write(0, REG_BAR2_LIMIT, 32'h0010_0000);
+    env.drain();
+    env.check(env.sb.pending() == 0, "every completion made by the bridge arrived once");
+  endtask
+
+  // Link of side A down for a single cycle in the middle of a completion toward it
+  task test_cpl_glitch_short();
+    int unsigned waited;
+    setup();
+    env.completer_split[1] = 512;
+    for (int d = 0; d < 8; d++) begin
+      say($sformatf("link down for one cycle, %0d cycles into a completion", d));
+      void'(env.read(0, BAR2 + off(512 * d), 512, BAR_2));
+      waited = 0;
+      while (!(env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL) && waited < 3000) begin
+        cycles(1, 0);
+        waited++;
+      end
+      env.check(env.ctrl[0].tx_in_tlp, "a completion toward side A started");
+      cycles(d, 0);
+      env.sb.lossy = '{1, 1};
+      env.model.side[0].link = LINK_DOWN;
+      env.ctrl[0].set_link(LINK_DOWN);
+
+      // Step past the controller's own clock edge, then discard the partial TLP
+      cycles(1, 0);
+      #0.1;
+      env.ctrl[0].tx_in_tlp = 1'b0;
+      env.model.side[0].link = LINK_L0;
+      env.ctrl[0].set_link(LINK_L0);
+      cycles(300, 0);
+      env.sb.flush(0);
+      env.sb.flush(1);
+      env.sb.lossy = '{0, 0};
+      void'(env.read(0, BAR2 + off(32'h4_0000 + 512 * d), 256, BAR_2));
+      env.drain(4000);
+    end
+    env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
 endclass
