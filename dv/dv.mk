@@ -38,6 +38,24 @@ DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 
+# Random mixed traffic on fixed seeds, with clocks apart in some runs
+DV_RUNS_RANDOM_default := random1:101:random random2:102:random random3:103:random \
+  random4:104:random random5:105:random random6:106:random
+DV_RUNS_RANDOM_small := random7:107:random random8:108:random random9:109:random
+DV_RUNS_RANDOM_large := random10:110:random random11:111:random random12:112:random
+DV_RUNS_default += $(DV_RUNS_RANDOM_default)
+DV_RUNS_small += $(DV_RUNS_RANDOM_small)
+DV_RUNS_large += $(DV_RUNS_RANDOM_large)
+DV_ARGS_random2 := $(DV_SKEW_AB)
+DV_ARGS_random5 := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.233
+DV_ARGS_random8 := $(DV_SKEW_AB)
+DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233
+
+# More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default build
+SEEDS ?= 4
+DV_RANDOM_MORE = $(foreach n,$(shell seq 1000 $$((999 + $(SEEDS)))),seed$(n):$(n):random)
+DV_RANDOM_RESULTS = $(foreach r,$(DV_RANDOM_MORE),$(DV_BUILD)/default/$(call dv_word,$(r),1).result)
+
 # The throughput and read tests run with the clocks 0.5% apart
 DV_SKEW_AB := +A_PERIOD_NS=2.233 +B_PERIOD_NS=2.222
 DV_ARGS_perf := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233
@@ -100,6 +118,18 @@ $(DV_BUILD)/$(1)/$(2).result: $(DV_BUILD)/$(1)/Vbn_tb_top
 	  $(DV_ARGS_$(2)) $(DV_ARGS_$(1)_$(2))
 endef
 
+.PHONY: test-random dv-random-results
+
+test-random:
+	@mkdir -p $(DV_BUILD)
+	@rm -f $(DV_RANDOM_RESULTS)
+	@echo "test-random: $(SEEDS) seeds from 1000 on the default build, $(DV_JOBS) jobs"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(DV_JOBS) dv-random-results
+	@dv/tests/summary.sh $(DV_KNOWN) $(DV_RANDOM_RESULTS)
+
+dv-random-results: $(DV_RANDOM_RESULTS)
+
 dv_comma := ,
 $(foreach c,$(DV_CONFIGS),$(eval $(call DV_BUILD_RULE,$(c))))
 $(foreach c,$(DV_CONFIGS),$(foreach r,$(DV_RUNS_$(c)),$(eval $(call DV_RUN_RULE,$(c),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3)))))
+$(foreach r,$(DV_RANDOM_MORE),$(eval $(call DV_RUN_RULE,default,$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3))))

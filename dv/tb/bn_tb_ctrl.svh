@@ -268,7 +268,8 @@ class bn_ctrl_model #(
       first_cpl = -1;
       pick = -1;
 
-      // Only the oldest write and the oldest completion can pass, so each class stays in order
+      // Only the oldest write and the oldest completion can pass, so each class stays in order.
+      // A completion never passes an earlier write.
       foreach (rx_queue[i]) begin
         if (first_p < 0 && rx_queue[i].cls() == CLS_P) first_p = i;
         if (first_cpl < 0 && rx_queue[i].cls() == CLS_CPL) first_cpl = i;
@@ -277,7 +278,7 @@ class bn_ctrl_model #(
               CLS_P
           ) && rx_queue[first_p].bar != BAR_0) begin
         pick = first_p;
-      end else if (first_cpl >= 0 && rx_cur.cls() == CLS_NP &&
+      end else if (first_cpl >= 0 && (first_p < 0 || first_cpl < first_p) && rx_cur.cls() == CLS_NP &&
                    rx_queue[first_cpl].t_release <= $realtime && rx_ready_of(
               CLS_CPL
           )) begin

@@ -1,5 +1,34 @@
 // Transaction-level reference model of the bridge
 
+// Values a register may hold while writes to it are in flight
+class bn_value_hist;
+  logic [31:0] values[$];
+  int unsigned settled;
+
+  function new(logic [31:0] initial_value = 0);
+    values.push_back(initial_value);
+    settled = 0;
+  endfunction
+
+  function void push(logic [31:0] value);
+    values.push_back(value);
+  endfunction
+
+  // Forget every value but the last, once no write is in flight
+  function void settle();
+    settled = values.size() - 1;
+  endfunction
+
+  function int unsigned last();
+    return values.size() - 1;
+  endfunction
+
+  function bit holds(logic [31:0] value, int unsigned floor);
+    for (int unsigned i = floor; i < values.size(); i++) if (values[i] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
 // Outcome predicted for one TLP entering a side
 class bn_pred;
   bn_route_e route;
@@ -17,6 +46,11 @@ class bn_pred;
   realtime t_out;
   real latency;
   bn_tlp request;
+  logic [HDR_W-1:0] err_mask;
+  logic [HDR_W-1:0] err_strict_mask;
+  bit data_any;
+  bn_value_hist hist;
+  int unsigned hist_floor;
 
   function new();
     route = ROUTE_DROP;
@@ -32,6 +66,11 @@ class bn_pred;
     ido = 1'b0;
     ingress = 0;
     request = null;
+    err_mask = '1;
+    err_strict_mask = '0;
+    data_any = 1'b0;
+    hist = null;
+    hist_floor = 0;
   endfunction
 endclass
 
@@ -202,6 +241,15 @@ class bn_ref_model;
   // Completion for a request that ends at its own side
   function bn_tlp completion_for(int x, bn_tlp request, logic [2:0] status, logic [31:0] data[$]);
     bn_tlp cpl;
+    logic [6:0] lower_addr;
+    logic [3:0] first_be;
+
+    // Register reads give the first enabled byte, other requests than reads give 0
+    lower_addr = request.addr() [6:0];
+    first_be = hdr_first_be(request.hdr);
+    if (!request.is_mem_read()) lower_addr = 7'd0;
+    else if (status == CPL_SC && first_be != 0)
+      lower_addr[1:0] = first_be[0] ? 2'd0 : first_be[1] ? 2'd1 : first_be[2] ? 2'd2 : 2'd3;
     cpl = new();
     cpl.hdr = cpl_make(
         data.size() != 0,
@@ -216,7 +264,7 @@ class bn_ref_model;
         hdr_req_tag(
             request.hdr
         ),
-        request.addr() [6:0],
+        lower_addr,
         10'(data.size()),
         hdr_tc(
             request.hdr

@@ -19,6 +19,12 @@ class bn_scoreboard;
   bit optional_err[2][bn_err_e];
   int unsigned optional_seen[2];
 
+  // Checks by side and class, error events predicted, and requester keys whose reads ended
+  int unsigned checked[2][4];
+  int unsigned err_events[2][8];
+  int unsigned done_keys[2][$];
+  int unsigned strict_fail[2];
+
   function new(bn_ref_model ref_model);
     model = ref_model;
     foreach (reads_seen[i]) reads_seen[i] = new();
@@ -31,6 +37,9 @@ class bn_scoreboard;
     period_ns = '{2.222, 2.222};
     latency_max = '{0.0, 0.0};
     optional_seen = '{0, 0};
+    checked = '{default: 0};
+    err_events = '{default: 0};
+    strict_fail = '{0, 0};
   endfunction
 
   function void fail(string text);
@@ -49,6 +58,7 @@ class bn_scoreboard;
     x = pred.ingress;
     y = 1 - x;
     if (pred.err_valid) exp_err[x].push_back(pred);
+    if (pred.err_valid && pred.err_kind_known) err_events[x][int'(pred.err_kind)]++;
     if (pred.out == null) return;
     if (pred.route == ROUTE_FWD) begin
       case (pred.out.cls())
@@ -75,6 +85,9 @@ class bn_scoreboard;
     mask = pred.hdr_mask & (pred.tag_masked ? tag_mask() : '1);
     if (((pred.out.hdr ^ got.hdr) & mask) != 0) return 1'b0;
     if (pred.out.payload.size() != got.payload.size()) return 1'b0;
+    if (pred.data_any) return 1'b1;
+    if (pred.hist != null && got.payload.size() == 4)
+      return pred.hist.holds(bn_ref_model::payload_dword(got, 0), pred.hist_floor);
     foreach (got.payload[i]) if (pred.out.payload[i] != got.payload[i]) return 1'b0;
     return 1'b1;
   endfunction
@@ -143,6 +156,7 @@ class bn_scoreboard;
         pred = exp_p[y].pop_front();
         delivered_p[pred.ingress] = pred.p_snapshot + 1;
         pred.t_out = got.t_leave;
+        checked[y][CLS_P]++;
         pred.latency = (got.t_leave - pred.request.t_enter) / period_ns[y]
             - real'(got.enter_stall - pred.request.enter_stall);
         if (pred.latency > latency_max[y]) latency_max[y] = pred.latency;
@@ -165,6 +179,7 @@ class bn_scoreboard;
         check_order(pred, got);
         model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
         void'(reads_seen[y].try_put(got));
+        checked[y][CLS_NP]++;
         matched++;
       end
       default: begin
@@ -178,7 +193,11 @@ class bn_scoreboard;
         pred = exp_cpl[y][key].pop_front();
         if (exp_cpl[y][key].size() == 0) exp_cpl[y].delete(key);
         if (!same(pred, got)) report_diff($sformatf("completion at side %0d", y), pred, got);
-        else matched++;
+        else begin
+          matched++;
+          checked[y][CLS_CPL]++;
+        end
+        if (cpl_ends_read(got.hdr)) done_keys[y].push_back(key);
         pred.t_out = got.t_leave;
         check_order(pred, got);
       end
@@ -188,9 +207,15 @@ class bn_scoreboard;
   function void observe_err(int x, bn_err_rpt_t report);
     foreach (exp_err[x][i]) begin
       if ((!exp_err[x][i].err_kind_known || exp_err[x][i].err_kind == report.kind)
-          && exp_err[x][i].request.hdr == report.hdr) begin
+          && ((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_mask) == 0) begin
+        if (((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_strict_mask) != 0) begin
+          strict_fail[x]++;
+          $display("[%0t] error report at side %0d differs in checked fields: %032x expected, %032x observed",
+                   $time, x, exp_err[x][i].request.hdr, report.hdr);
+        end
         exp_err[x].delete(i);
         matched++;
+        checked[x][3]++;
         return;
       end
     end
@@ -199,6 +224,17 @@ class bn_scoreboard;
     else
       fail($sformatf(
            "unexpected error report at side %0d: type %0d hdr %032x", x, report.kind, report.hdr));
+  endfunction
+
+  // A completion ends its read when it is not successful or carries the last bytes
+  static function bit cpl_ends_read(logic [HDR_W-1:0] hdr);
+    int unsigned carried;
+    int unsigned remaining;
+    if (cpl_status(hdr) != CPL_SC) return 1'b1;
+    if (!hdr_has_data(hdr)) return 1'b0;
+    carried = int'(hdr_len_dw(hdr)) * 4 - int'(cpl_lower_addr(hdr) [1:0]);
+    remaining = (cpl_byte_count(hdr) == 0) ? 4096 : int'(cpl_byte_count(hdr));
+    return carried >= remaining;
   endfunction
 
   function int unsigned pending();

@@ -85,6 +85,7 @@ class bn_tests #(
       "idle_gaps": test_idle_gaps();
       "ro_cpl": test_ro_cpl();
       "cpl_reg_mix": test_cpl_reg_mix();
+      "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -1344,4 +1345,6 @@ class bn_tests #(
     end
     env.drain();
   endtask
+
+  `include "bn_random.svh"
 endclass

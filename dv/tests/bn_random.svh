@@ -1,0 +1,895 @@
+  // Random mixed traffic on both sides
+
+  localparam int unsigned RND_TICK = 1024;
+  localparam int unsigned RND_MAX_READS = 48;
+  localparam logic [MSIX_VEC_W-1:0] RND_SHARED_VEC = 11'd40;
+  localparam logic [MSIX_VEC_W-1:0] RND_ERR_VEC = 11'd34;
+
+  // Completions waiting in the completer model, by kind
+  localparam int unsigned RND_FWD = 0;
+  localparam int unsigned RND_UNEXP = 1;
+
+  typedef struct {
+    realtime due;
+    bn_tlp tlp;
+    int unsigned kind;
+    int unsigned bridge_tag;
+    bit retire;
+  } rnd_cpl_t;
+
+  bit rnd_on;
+  bit rnd_stop;
+  bit rnd_errors;
+  bit rnd_faults;
+  int unsigned rnd_drivers;
+  int unsigned rnd_cycles;
+  rnd_cpl_t rnd_cpls[2][$];
+  bit rnd_busy[2][int unsigned];
+  int unsigned rnd_next_tag[2];
+  int unsigned rnd_sent[2][string];
+  int unsigned rnd_gap_max[2];
+  bn_value_hist rnd_spad[2][NUM_SPADS];
+  bn_value_hist rnd_msg[2][NUM_MSGS];
+
+  // MSI-X events per side and vector: possible ones, certain ones, and the last certain one
+  int unsigned rnd_possible[2][int unsigned];
+  int unsigned rnd_certain[2][int unsigned];
+  int unsigned rnd_certain_cycle[2][int unsigned];
+  int unsigned rnd_certain_need[2][int unsigned];
+  bit rnd_order_exact;
+  int unsigned rnd_p_base[2];
+  int unsigned rnd_msix_base[2];
+  int unsigned rnd_err_base[2][8];
+  int unsigned rnd_lost_reports[2];
+
+  function void rnd_note(int s, string what);
+    if (rnd_sent[s].exists(what)) rnd_sent[s][what]++;
+    else rnd_sent[s][what] = 1;
+  endfunction
+
+  static function int unsigned rnd_key(logic [15:0] req_id, logic [9:0] tag);
+    return {req_id, 6'd0, tag};
+  endfunction
+
+  function int unsigned rnd_pick(int unsigned choices[]);
+    return choices[$urandom_range(choices.size() - 1)];
+  endfunction
+
+  // Take a tag whose requester key has no read outstanding
+  function logic [9:0] rnd_tag(int x, logic [15:0] req_id);
+    for (int i = 0; i < 256; i++) begin
+      rnd_next_tag[x] = (rnd_next_tag[x] + 1) % 256;
+      if (!rnd_busy[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x])))) break;
+    end
+    return 10'(rnd_next_tag[x]);
+  endfunction
+
+  function logic [15:0] rnd_rid(int x);
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 40) return env_t::SHARED_RID;
+    if (pick < 96 || !rnd_errors) return env.host_rid(x, $urandom_range(env.model.num_rids - 1));
+    return 16'h4000 | 16'($urandom_range(15));
+  endfunction
+
+  // Offset in a 4 KB page for a request of a size, crossing into the next page if asked
+  function int unsigned rnd_place(int unsigned size, bit crossing);
+    int unsigned pad;
+    int unsigned dwords;
+    pad = (size == 0) ? 0 : $urandom_range(3);
+    dwords = (size == 0) ? 1 : (pad + size + 3) / 4;
+    if (crossing && dwords > 1) return 4 * (1024 - dwords + $urandom_range(1, dwords - 1)) + pad;
+    return 4 * $urandom_range(1024 - dwords) + pad;
+  endfunction
+
+  // Memory request to BAR2 or any BAR4 segment
+  function bn_tlp rnd_request(int x, bit write, int unsigned size, bit crossing);
+    bn_tlp tlp;
+    logic [63:0] address;
+    logic [2:0] bar;
+    logic [15:0] req_id;
+    int unsigned pages;
+    bar = $urandom_range(1) ? BAR_2 : BAR_4;
+    if (bar == BAR_2) begin
+      address = BAR2 + off(4096 * $urandom_range(255) + rnd_place(size, crossing));
+    end else begin
+      pages   = (1 << env.model.seg_log2(x)) / 4096;
+      address = seg_address(x, $urandom_range(env.model.num_segs - 1),
+                            4096 * $urandom_range(pages - 1) + rnd_place(size, crossing));
+    end
+    req_id = rnd_rid(x);
+    tlp = new();
+    tlp.make_request(write, address, size, req_id, write ? 10'($urandom_range(255)) : rnd_tag(
+                     x, req_id), bar);
+
+    // Scatter the byte enables of some requests
+    if (size != 0 && $urandom_range(9) < 2) begin
+      tlp.hdr[35:32] = 4'($urandom_range(1, 15));
+      if (tlp.len_dw() > 1) tlp.hdr[39:36] = 4'($urandom_range(1, 15));
+    end
+    tlp.set_attr($urandom_range(3) == 0, $urandom_range(3) == 0);
+    if ($urandom_range(4) == 0) tlp.hdr[22:20] = 3'($urandom_range(7));
+    if (write) tlp.fill_random();
+    return tlp;
+  endfunction
+
+  function int unsigned rnd_write_size();
+    case ($urandom_range(3))
+      0: return $urandom_range(1, 4);
+      1: return $urandom_range(5, 64);
+      2: return $urandom_range(65, 256);
+      default: return $urandom_range(257, 512);
+    endcase
+  endfunction
+
+  function int unsigned rnd_read_size();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 8) return 0;
+    if (pick < 28) return $urandom_range(1, 8);
+    if (pick < 58) return $urandom_range(9, 128);
+    if (pick < 88) return $urandom_range(129, 512);
+    if (pick < 97) return $urandom_range(513, 2048);
+    return $urandom_range(2049, 4092);
+  endfunction
+
+  // Send a request and keep its requester key busy while a completion is owed
+  function bn_pred rnd_send(int x, bn_tlp tlp, string what);
+    bn_pred pred;
+    pred = env.send(x, tlp);
+    rnd_note(x, what);
+    if (pred.err_valid) rnd_note(x, $sformatf("%s refused", what));
+    if (tlp.cls() == CLS_NP && pred.out != null)
+      rnd_busy[x][rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr))] = 1'b1;
+    return pred;
+  endfunction
+
+  function bn_pred rnd_reg_read(int x, logic [12:0] offset, int unsigned dwords = 1);
+    bn_tlp tlp;
+    tlp = new();
+    tlp.make_request(1'b0, BAR0 + off(int'(offset)), 4 * dwords, env_t::SHARED_RID, rnd_tag(
+                     x, env_t::SHARED_RID), BAR_0);
+    return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer read" : "register read");
+  endfunction
+
+  function bn_pred rnd_reg_write(int x, logic [12:0] offset, logic [31:0] data[$]);
+    bn_tlp tlp;
+    tlp = new();
+    tlp.make_request(1'b1, BAR0 + off(int'(offset)), 4 * data.size(), env_t::SHARED_RID, 10'd0,
+                     BAR_0);
+    foreach (data[i]) for (int b = 0; b < 4; b++) tlp.payload.push_back(data[i][8*b+:8]);
+    return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer write" : "register write");
+  endfunction
+
+  function void rnd_reg_write1(int x, logic [12:0] offset, logic [31:0] value);
+    logic [31:0] data[$];
+    data.push_back(value);
+    void'(rnd_reg_write(x, offset, data));
+  endfunction
+
+  // Record an MSI-X event at side y that will or may happen
+  function void rnd_event(int y, logic [MSIX_VEC_W-1:0] vector, bit certain, int unsigned need);
+    int unsigned v;
+    v = int'(vector);
+    if (!certain) begin
+      if (rnd_possible[y].exists(v)) rnd_possible[y][v]++;
+      else rnd_possible[y][v] = 1;
+      return;
+    end
+    if (rnd_certain[y].exists(v)) rnd_certain[y][v]++;
+    else rnd_certain[y][v] = 1;
+    rnd_certain_cycle[y][v] = env.ctrl[y].cycle;
+    rnd_certain_need[y][v]  = need;
+  endfunction
+
+  // Forwarded writes and reads
+  task rnd_data(int x);
+    bn_tlp tlp;
+    bit crossing;
+    crossing = rnd_errors && $urandom_range(29) == 0;
+    if ($urandom_range(99) < 55 || rnd_busy[x].size() >= RND_MAX_READS) begin
+      tlp = rnd_request(x, 1'b1, rnd_write_size(), crossing);
+      if (rnd_errors && $urandom_range(24) == 0) tlp.set_ep(1'b1);
+      void'(rnd_send(x, tlp, "write"));
+    end else begin
+      tlp = rnd_request(x, 1'b0, rnd_read_size(), crossing);
+      if (rnd_errors && $urandom_range(29) == 0) tlp.set_ep(1'b1);
+      void'(rnd_send(x, tlp, "read"));
+    end
+  endtask
+
+  // Registers of the own side
+  task rnd_local(int x);
+    bn_pred pred;
+    int unsigned index;
+    logic [31:0] data[$];
+    case ($urandom_range(11))
+      0, 1: begin
+        index = $urandom_range(3);
+        rnd_reg_write1(x, REG_SPAD + 13'(4 * index), $urandom());
+        rnd_spad[x][index].push(env.model.side[x].spad[index]);
+      end
+      2: begin
+        index = 2 * $urandom_range(1);
+        data.push_back($urandom());
+        data.push_back($urandom());
+        void'(rnd_reg_write(x, REG_SPAD + 13'(4 * index), data));
+        rnd_spad[x][index].push(data[0]);
+        rnd_spad[x][index+1].push(data[1]);
+      end
+      3, 4: begin
+        index = $urandom_range(NUM_SPADS - 1);
+        pred  = rnd_reg_read(x, REG_SPAD + 13'(4 * index));
+        if (index >= 4) begin
+          pred.hist = rnd_spad[x][index];
+          pred.hist_floor = rnd_spad[x][index].settled;
+        end
+      end
+      5: void'(rnd_reg_read(x, REG_SPAD + 13'(8 * $urandom_range(1)), 2));
+      6: begin
+        case ($urandom_range(5))
+          0: void'(rnd_reg_read(x, REG_ID, 2));
+          1: void'(rnd_reg_read(x, REG_CTRL));
+          2: void'(rnd_reg_read(x, REG_BAR2_XLAT_LO, 2));
+          3: void'(rnd_reg_read(x, REG_SEG_TABLE + 13'(8 * $urandom_range(MAX_SEGS - 1)), 2));
+          4: void'(rnd_reg_read(x, REG_RID_TABLE + 13'(4 * $urandom_range(MAX_RIDS - 1))));
+          default: void'(rnd_reg_read(x, REG_DB_MASK));
+        endcase
+      end
+      7: begin
+        index = $urandom_range(NUM_MSGS - 1);
+        pred  = rnd_reg_read(x, REG_MSG_IN + 13'(4 * index));
+        pred.hist = rnd_msg[x][index];
+        pred.hist_floor = rnd_msg[x][index].settled;
+      end
+      8: begin
+        // Status and counters change under traffic, so only their presence is checked
+        case ($urandom_range(3))
+          0: pred = rnd_reg_read(x, REG_DB_STATUS);
+          1: pred = rnd_reg_read(x, REG_MSG_STATUS);
+          2: pred = rnd_reg_read(x, REG_CNT_UR + 13'(4 * $urandom_range(5)));
+          default: pred = rnd_reg_read(x, REG_ERR_STATUS);
+        endcase
+        pred.data_any = 1'b1;
+      end
+      9: rnd_reg_write1(x, $urandom_range(1) ? REG_DB_STATUS : REG_MSG_STATUS, $urandom());
+      default: begin
+        // Mask and unmask the upper doorbells, which may then raise their vectors
+        if ($urandom_range(2) == 0) begin
+          data.push_back(32'(16'($urandom())) << 16);
+          data.push_back(32'(16'($urandom())) << 16);
+          void'(rnd_reg_write(x, REG_DB_MASK_SET, data));
+          rnd_unmask_events(x, data[1]);
+        end else if ($urandom_range(1) == 0) begin
+          rnd_reg_write1(x, REG_DB_MASK_SET, 32'(16'($urandom())) << 16);
+        end else begin
+          data.push_back(32'(16'($urandom())) << 16);
+          rnd_reg_write1(x, REG_DB_MASK_CLR, data[0]);
+          rnd_unmask_events(x, data[0]);
+        end
+      end
+    endcase
+  endtask
+
+  function void rnd_unmask_events(int x, logic [31:0] cleared);
+    for (int i = 16; i < NUM_DOORBELLS; i++)
+    if (cleared[i]) rnd_event(x, 11'(env.model.side[x].vec_map[i]), 1'b0, 0);
+  endfunction
+
+  // Doorbells, scratchpads and messages of the other side
+  task rnd_peer(int x);
+    bn_pred pred;
+    int y;
+    int unsigned index;
+    logic [31:0] bits;
+    logic [31:0] value;
+    y = 1 - x;
+    case ($urandom_range(9))
+      0, 1, 2: begin
+        bits = 0;
+        repeat ($urandom_range(1, 3)) bits[$urandom_range(NUM_DOORBELLS-1)] = 1'b1;
+        rnd_reg_write1(x, REG_PEER_DB_SET, bits);
+        for (int i = 0; i < NUM_DOORBELLS; i++)
+        if (bits[i])
+          rnd_event(
+              y,
+              11'(env.model.side[y].vec_map[i]),
+              i < 16,
+              env.model.p_count[x] + rnd_p_base[y]
+          );
+      end
+      3, 4: begin
+        index = 4 + $urandom_range(3);
+        value = $urandom();
+        rnd_reg_write1(x, REG_PEER_SPAD + 13'(4 * index), value);
+        rnd_spad[y][index].push(value);
+      end
+      5: begin
+        index = $urandom_range(NUM_MSGS - 1);
+        value = $urandom();
+        rnd_reg_write1(x, REG_PEER_MSG + 13'(4 * index), value);
+        rnd_msg[y][index].push(value);
+        rnd_event(y, VEC_MSG, 1'b1, env.model.p_count[x] + rnd_p_base[y]);
+      end
+      6, 7, 8: begin
+        index = $urandom_range(NUM_SPADS - 1);
+        pred  = rnd_reg_read(x, REG_PEER_SPAD + 13'(4 * index));
+        pred.hist = rnd_spad[y][index];
+
+        // A read waits for the writes sent before it, so it sees this side's last value
+        pred.hist_floor = (index >= 4) ? rnd_spad[y][index].last() : rnd_spad[y][index].settled;
+      end
+      default: void'(rnd_reg_read(x, $urandom_range(1) ? REG_PEER_DB_SET : REG_PEER_MSG));
+    endcase
+  endtask
+
+  // Window, segment, requester-ID and control writes, each holding the receive port
+  task rnd_table(int x);
+    int unsigned seg;
+    int unsigned seg_bytes;
+    int unsigned entry;
+    logic [63:0] base;
+    seg_bytes = 1 << env.model.seg_log2(x);
+    case ($urandom_range(4))
+      0, 1: begin
+        seg = $urandom_range(env.model.num_segs - 1);
+        case ($urandom_range(3))
+          0: base = 64'h0000_0007_0000_0000 + off(seg) * 64'h10_0000;
+          1: base = 64'h1_0000_0000 - off(seg_bytes / 2);
+          default: base = env.seg_base(x, seg);
+        endcase
+        env.set_seg(x, seg, base, !rnd_errors || $urandom_range(9) != 0);
+        rnd_note(x, "table write");
+      end
+      2: begin
+        entry = $urandom_range(env.model.num_rids - 1);
+        rnd_reg_write1(x, REG_RID_TABLE + 13'(4 * entry), {
+                       (!rnd_errors || $urandom_range(3) != 0), 15'd0, env.host_rid(x, entry)});
+      end
+      3: begin
+        rnd_reg_write1(x, REG_BAR2_LIMIT, $urandom_range(3) != 0 ? 32'h0010_0000 :
+                           32'h000c_0000 + 32'(4 * $urandom_range(65535)));
+      end
+      default: begin
+        // Run a few requests under another control value, then restore it
+        rnd_reg_write1(x, REG_CTRL, rnd_errors ? rnd_pick('{32'h1f, 32'h07, 32'h0f, 32'h13, 32'h15})
+                           : 32'h17);
+        repeat ($urandom_range(1, 6)) rnd_data(x);
+        rnd_reg_write1(x, REG_CTRL, 32'h17);
+      end
+    endcase
+  endtask
+
+  // Requests the bridge must refuse or report
+  task rnd_bad(int x);
+    bn_tlp tlp;
+    tlp = rnd_request(x, $urandom_range(1), rnd_write_size(), 1'b0);
+    case ($urandom_range(7))
+      0: begin
+        // Payload one dword short of Length
+        if (tlp.cls() == CLS_P) repeat (4) void'(tlp.payload.pop_back());
+        else tlp.hdr[35:32] = 4'h0;
+      end
+      1: tlp.hdr[39:36] = (tlp.len_dw() == 1) ? 4'h3 : 4'h0;
+      2: begin
+        tlp.hdr[31:29] = tlp.cls() == CLS_P ? FMT_3DW_D : FMT_3DW_ND;
+        tlp.hdr[28:24] = TYPE_IO;
+        tlp.hdr[9:0] = 10'd1;
+        tlp.hdr[39:32] = 8'h0f;
+        tlp.hdr[95:64] = 32'h0000_1000;
+        tlp.hdr[127:96] = '0;
+        if (tlp.payload.size() > 0) tlp.fill_random();
+      end
+      3: begin
+        tlp = new();
+        tlp.hdr[31:29] = FMT_4DW_ND;
+        tlp.hdr[28:24] = 5'b10000;
+        tlp.hdr[63:48] = env_t::SHARED_RID;
+        tlp.hdr[39:32] = 8'h7f;
+        tlp.bar = BAR_NONE;
+      end
+      4: tlp.bar = $urandom_range(1) ? BAR_1 : BAR_NONE;
+      5: begin
+        tlp.make_request(tlp.cls() == CLS_P, BAR0 + off(int'(REG_SPAD) + 4 * $urandom_range(1)), 12,
+                         env_t::SHARED_RID, rnd_tag(x, env_t::SHARED_RID), BAR_0);
+        if (tlp.cls() == CLS_P) tlp.fill_random();
+      end
+      6: begin
+        tlp.make_request(1'b1, BAR0 + off(int'(REG_SPAD)), 4, env_t::SHARED_RID, 10'd0, BAR_0);
+        tlp.fill_random();
+        tlp.set_ep(1'b1);
+      end
+      default: begin
+        tlp.hdr[31:29] = FMT_3DW_ND;
+        tlp.hdr[28:24] = TYPE_CFG0;
+        tlp.hdr[9:0] = 10'd1;
+        tlp.hdr[39:32] = 8'h0f;
+        tlp.hdr[95:64] = 32'h0100_0010;
+        tlp.payload.delete();
+      end
+    endcase
+    if (tlp.cls() == CLS_NP) tlp.set_tag(rnd_tag(x, hdr_req_id(tlp.hdr)));
+    void'(rnd_send(x, tlp, "bad"));
+  endtask
+
+  // Traffic of one side until the run ends
+  task rnd_driver(int x);
+    int unsigned pick;
+    while (rnd_on) begin
+      while (env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      pick = $urandom_range(99);
+      if (pick < 70 || !rnd_errors) rnd_data(x);
+      else if (pick < 80) rnd_local(x);
+      else if (pick < 92) rnd_peer(x);
+      else if (pick < 96) rnd_table(x);
+      else rnd_bad(x);
+      if (rnd_gap_max[x] > 0) cycles($urandom_range(rnd_gap_max[x]), x);
+    end
+    rnd_drivers--;
+  endtask
+
+  // Free the requester keys of reads that ended
+  task rnd_release(int x);
+    while (!rnd_stop) begin
+      while (env.sb.done_keys[x].size() > 0) rnd_busy[x].delete(env.sb.done_keys[x].pop_front());
+      cycles(1, x);
+    end
+  endtask
+
+  // Readies, credit returns and the sideband sinks change every few hundred cycles
+  task rnd_pressure(int s);
+    while (rnd_on) begin
+      for (int c = 0; c < 3; c++) env.ctrl[s].tx_ready_pct[c] = rnd_pick('{100, 100, 80, 50, 25});
+      if ($urandom_range(7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
+      env.ctrl[s].cred_delay = rnd_pick('{4, 20, 60, 150, 300});
+      env.ctrl[s].msix_ready_pct = rnd_pick('{100, 60, 20});
+      env.ctrl[s].err_ready_pct = rnd_pick('{100, 100, 60, 10});
+      rnd_gap_max[s] = rnd_pick('{0, 2, 8, 30});
+      cycles($urandom_range(100, 600), s);
+    end
+    env.ctrl[s].tx_ready_pct = '{100, 100, 100};
+    env.ctrl[s].cred_delay = 20;
+    env.ctrl[s].msix_ready_pct = 100;
+    env.ctrl[s].err_ready_pct = 100;
+  endtask
+
+  function void rnd_schedule(int s, rnd_cpl_t item);
+    int i;
+    i = rnd_cpls[s].size();
+    while (i > 0 && rnd_cpls[s][i-1].due > item.due) i--;
+    rnd_cpls[s].insert(i, item);
+  endfunction
+
+  function rnd_cpl_t rnd_item(realtime due, bn_tlp tlp, int unsigned kind, int unsigned tag,
+                              bit retire);
+    rnd_cpl_t item;
+    item.due = due;
+    item.tlp = tlp;
+    item.kind = kind;
+    item.bridge_tag = tag;
+    item.retire = retire;
+    return item;
+  endfunction
+
+  // Completion without data that ends a read, with the status given
+  static function bn_tlp rnd_status_cpl(bn_tlp part, logic [2:0] status);
+    bn_tlp cpl;
+    cpl = part.copy();
+    cpl.payload.delete();
+    cpl.hdr[31:29] = FMT_3DW_ND;
+    cpl.hdr[9:0] = 10'd0;
+    cpl.hdr[47:45] = status;
+    return cpl;
+  endfunction
+
+  // Plan the completions of one read that left at side s
+  function void rnd_plan(int s, bn_tlp request);
+    bn_tlp parts[$];
+    bn_tlp original;
+    bn_tlp extra;
+    bn_pred err;
+    realtime due;
+    real period;
+    int unsigned tag;
+    int unsigned fate;
+    int unsigned at;
+    int unsigned stray_at;
+    int unsigned remaining;
+    logic [15:0] completer;
+    bit ro;
+    period = env.ctrl[s].period_ns;
+    tag = int'(hdr_req_tag(request.hdr));
+    if (!env.model.read_by_tag[s].exists(tag)) return;
+    original = env.model.read_by_tag[s][tag];
+    env.completer_split[s] = $urandom_range(1) ? 64 : 128;
+    env.completion_parts(s, request, parts);
+    completer = $urandom_range(2) == 0 ? env.host_rid(s, $urandom_range(3)) : env.completer_id[s];
+    ro = $urandom_range(9) == 0;
+    foreach (parts[i]) begin
+      parts[i].hdr[63:48] = completer;
+      if (ro) parts[i].hdr[13] = 1'b1;
+    end
+    fate = rnd_faults ? $urandom_range(99) : 99;
+    at = $urandom_range(parts.size() - 1);
+    stray_at = 1000;
+
+    // Stray completion for a tag the bridge never issues
+    if (rnd_faults && $urandom_range(29) == 0) begin
+      extra = parts[0].copy();
+      extra.hdr = cpl_with_ids(extra.hdr, completer, cpl_req_id(extra.hdr), 10'(8'h80 | 8'(
+                               $urandom_range(127))));
+      rnd_schedule(s, rnd_item($realtime + period * $urandom_range(10, 400), extra, RND_UNEXP, 0,
+                               1'b0));
+      rnd_note(s, "completion unexpected");
+      extra = null;
+    end
+
+    // Timeout, and sometimes a late completion that meets the quarantined tag
+    if (fate < 3) begin
+      env.model.read_by_tag[s].delete(tag);
+      env.expect_owed(1 - s, original, CPL_CA);
+      err = new();
+      err.ingress = s;
+      err.err_valid = 1'b1;
+      err.err_kind = ERR_CPL_TIMEOUT;
+      err.request = new();
+      err.request.hdr = cpl_make(1'b0, CPL_CA, 16'h0, cpl_byte_count(parts[0].hdr),
+                                 env.model.side[s].cfg.func_id, 10'(tag), cpl_lower_addr(
+                                 parts[0].hdr), 10'h0, 3'h0, 3'h0);
+
+      // Match on type and status, and check the identifiers and counts apart
+      err.err_mask = '0;
+      err.err_mask[31:24] = '1;
+      err.err_mask[47:45] = '1;
+      err.err_strict_mask = '0;
+      err.err_strict_mask[43:32] = '1;
+      err.err_strict_mask[95:64] = 32'hffff_ff7f;
+      err.err_strict_mask[23] = 1'b1;
+      err.err_strict_mask[19] = 1'b1;
+      env.sb.add(err);
+      rnd_note(s, "completion timed out");
+      say($sformatf("%s left side %s with tag %0d and will time out", original.describe(),
+                    s == 0 ? "A" : "B", tag));
+      if ($urandom_range(1) == 0) begin
+        rnd_schedule(s, rnd_item($realtime + period * (10 * RND_TICK), parts[0], RND_UNEXP, tag,
+                                 1'b0));
+        rnd_note(s, "completion late");
+      end
+      return;
+    end
+
+    // Unsuccessful status part way, poisoned data, or a completion that does not fit first
+    if (fate < 6) begin
+      parts[at] = rnd_status_cpl(parts[at], fate < 5 ? CPL_UR : CPL_CA);
+      while (parts.size() > at + 1) void'(parts.pop_back());
+      rnd_note(s, fate < 5 ? "completion UR" : "completion CA");
+    end else if (fate < 9) begin
+      parts[at].set_ep(1'b1);
+      rnd_note(s, "completion poisoned");
+    end else if (fate < 12) begin
+      remaining = int'(cpl_byte_count(parts[at].hdr));
+      if (remaining == 0) remaining = 4096;
+      if (fate < 10) begin
+        extra = rnd_status_cpl(parts[at], CPL_SC);
+        rnd_note(s, "completion without data");
+      end else if (remaining <= 400) begin
+        extra = parts[at].copy();
+        extra.hdr[43:32] = 12'(remaining + 64);
+        extra.hdr[9:0] = 10'((int'(extra.hdr[65:64]) + remaining + 64 + 3) / 4);
+        extra.fill_random();
+        rnd_note(s, "completion oversized");
+      end
+      if (extra != null) begin
+        parts.insert(at, extra);
+        stray_at = at;
+      end
+    end
+
+    // Latency of the first part, small gaps after
+    due = $realtime + period * ($urandom_range(9) == 0 ? $urandom_range(300, 700) :
+                                $urandom_range(20, 200));
+    foreach (parts[i]) begin
+      rnd_schedule(s, rnd_item(due, parts[i], i == stray_at ? RND_UNEXP : RND_FWD, tag,
+                               i == parts.size() - 1));
+      due += period * $urandom_range(0, 12);
+    end
+    rnd_note(s, "read completed");
+  endfunction
+
+  // Hand a planned completion to the controller
+  function void rnd_emit(int s, rnd_cpl_t item);
+    bn_pred pred;
+    if (item.kind == RND_UNEXP) begin
+      pred = new();
+      pred.ingress = s;
+      pred.request = item.tlp;
+      pred.route = ROUTE_DROP;
+      pred.err_valid = 1'b1;
+      pred.err_kind = ERR_UNEXP_CPL;
+      env.sb.add(pred);
+      env.ctrl[s].send(item.tlp);
+      return;
+    end
+    if (!env.model.read_by_tag[s].exists(item.bridge_tag)) begin
+      rnd_note(s, "completion withheld");
+      return;
+    end
+    void'(env.send(s, item.tlp));
+    if (item.retire || cpl_status(item.tlp.hdr) != CPL_SC)
+      env.model.read_by_tag[s].delete(item.bridge_tag);
+  endfunction
+
+  // Completer of the reads that leave at side s
+  task rnd_completer(int s);
+    while (!rnd_stop) begin
+      while (env.held_reads[s].size() > 0) rnd_plan(s, env.held_reads[s].pop_front());
+      while (rnd_cpls[s].size() > 0 && rnd_cpls[s][0].due <= $realtime)
+        rnd_emit(s, rnd_cpls[s].pop_front());
+      cycles(1, s);
+    end
+  endtask
+
+  // Windows above 4 GB and across it, shared vectors, coalescing, credits and the timeout
+  task rnd_configure();
+    int unsigned seg_bytes;
+    for (int s = 0; s < 2; s++) begin
+      seg_bytes = 1 << env.model.seg_log2(s);
+      env.set_seg(s, 1, 64'h1_0000_0000 - off(seg_bytes / 2), 1'b1);
+      if (s == 1) env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0000_0003);
+      for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
+      env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
+      env.reg_write(s, REG_CPL_TIMEOUT, RND_TICK);
+      env.reg_write(s, REG_ERR_STATUS, 32'h1);
+      for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
+      for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
+      env.ctrl[s].cred_adv[0] = rnd_pick('{4, 8, 32});
+      env.ctrl[s].cred_adv[1] = rnd_pick('{64, 96, 256});
+      env.ctrl[s].cred_adv[2] = rnd_pick('{2, 6, 32});
+      if ($urandom_range(1) == 0) begin
+        env.ctrl[s].cred_inf[4] = 1'b0;
+        env.ctrl[s].cred_inf[5] = 1'b0;
+        env.ctrl[s].cred_adv[4] = 16;
+        env.ctrl[s].cred_adv[5] = 256;
+      end
+    end
+    env.drain();
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < NUM_SPADS; i++) rnd_spad[s][i] = new(0);
+      for (int i = 0; i < NUM_MSGS; i++) rnd_msg[s][i] = new(env.model.side[s].msg_in[i]);
+      rnd_p_base[s] = env.ctrl[s].tx_p_taken - env.model.p_count[1-s];
+      rnd_msix_base[s] = env.ctrl[s].msix_log.size();
+      for (int k = 0; k < 8; k++) rnd_err_base[s][k] = env.sb.err_events[s][k];
+      rnd_busy[s].delete();
+      env.sb.done_keys[s].delete();
+      env.completer_on[s] = 1'b0;
+      rnd_lost_reports[s] = 0;
+    end
+  endtask
+
+  // Wait until every expectation but lost error reports is met
+  task rnd_drain(int unsigned max_cycles);
+    int unsigned quiet;
+    int unsigned waited;
+    int unsigned open;
+    quiet  = 0;
+    waited = 0;
+    while (quiet < 50 && waited < max_cycles) begin
+      cycles(1);
+      waited++;
+      open = env.sb.pending() - env.sb.exp_err[0].size() - env.sb.exp_err[1].size();
+      if (open == 0 && env.ctrl[0].rx_idle() && env.ctrl[1].rx_idle() && rnd_cpls[0].size() == 0
+          && rnd_cpls[1].size() == 0 && env.held_reads[0].size() == 0
+          && env.held_reads[1].size() == 0)
+        quiet++;
+      else quiet = 0;
+    end
+    cycles(400);
+    say($sformatf("drained after %0d cycles", waited));
+  endtask
+
+  // Error reports lost to a full queue must show in ERR_STATUS.OVERFLOW
+  task rnd_check_reports();
+    bn_pred pred;
+    logic [31:0] status;
+    for (int s = 0; s < 2; s++) begin
+      pred = rnd_reg_read(s, REG_ERR_STATUS);
+      pred.data_any = 1'b1;
+      rnd_drain(4000);
+      status = env.last_reg_value(s);
+      rnd_lost_reports[s] = env.sb.exp_err[s].size();
+      foreach (env.sb.exp_err[s][i])
+      if (i < 8)
+        say($sformatf(
+            "side %0d error report type %0d not seen for %s",
+            s,
+            env.sb.exp_err[s][i].err_kind,
+            env.sb.exp_err[s][i].request.describe()
+            ));
+      if (rnd_lost_reports[s] > 0) begin
+        env.check(status[0] == 1'b1, $sformatf(
+                  "side %0d lost %0d error reports and ERR_STATUS.OVERFLOW reads %0d",
+                  s,
+                  rnd_lost_reports[s],
+                  status[0]
+                  ));
+        env.sb.exp_err[s].delete();
+      end
+    end
+  endtask
+
+  // Counters against the events the model predicted
+  task rnd_check_counters();
+    int unsigned expected;
+    bn_err_e kinds[6] = '{ERR_UR, ERR_MALFORMED, ERR_POISONED, ERR_PEER_DROP, ERR_UNEXP_CPL,
+                          ERR_CPL_TIMEOUT};
+    logic [12:0] offsets[6] = '{REG_CNT_UR, REG_CNT_MALFORMED, REG_CNT_POISONED,
+                                REG_CNT_PEER_DROP, REG_CNT_UNEXP_CPL, REG_CNT_TIMEOUT};
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 6; k++) begin
+        expected = env.sb.err_events[s][int'(kinds[k])] - rnd_err_base[s][int'(kinds[k])];
+        void'(env.reg_read_expect(s, offsets[k], expected));
+        rnd_note(s, "counter read");
+      end
+    end
+    rnd_drain(4000);
+  endtask
+
+  // Every register the run changed, read back once nothing is in flight
+  task rnd_check_registers();
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < NUM_SPADS; i++) void'(rnd_reg_read(s, REG_SPAD + 13'(4 * i)));
+      for (int i = 0; i < NUM_MSGS; i++) void'(rnd_reg_read(s, REG_MSG_IN + 13'(4 * i)));
+      void'(rnd_reg_read(s, REG_DB_MASK));
+      void'(rnd_reg_read(s, REG_CTRL));
+      void'(rnd_reg_read(s, REG_BAR2_LIMIT));
+      void'(rnd_reg_read(s, REG_STATUS));
+      for (int i = 0; i < env.model.num_segs; i++)
+      void'(rnd_reg_read(s, REG_SEG_TABLE + 13'(8 * i), 2));
+      for (int i = 0; i < env.model.num_rids; i++)
+      void'(rnd_reg_read(s, REG_RID_TABLE + 13'(4 * i)));
+    end
+    rnd_drain(8000);
+  endtask
+
+  // MSI-X requests against the events: none without an event, one after the last certain event
+  function void rnd_check_msix();
+    int unsigned requests[int unsigned];
+    int unsigned last_cycle[int unsigned];
+    int unsigned last_taken[int unsigned];
+    int unsigned bound;
+    int unsigned errors;
+    int unsigned v;
+    bit after;
+    for (int s = 0; s < 2; s++) begin
+      requests.delete();
+      for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
+        v = int'(env.ctrl[s].msix_log[i].vector);
+        requests[v] = requests.exists(v) ? requests[v] + 1 : 1;
+      end
+      errors = 0;
+      for (int k = 0; k < 8; k++) errors += env.sb.err_events[s][k] - rnd_err_base[s][k];
+      rnd_event_count(s, RND_ERR_VEC, errors);
+      foreach (requests[vector]) begin
+        bound = (rnd_possible[s].exists(vector) ? rnd_possible[s][vector] : 0)
+            + (rnd_certain[s].exists(vector) ? rnd_certain[s][vector] : 0);
+        env.check(requests[vector] <= bound, $sformatf(
+                  "side %0d vector %0d: %0d requests for at most %0d events",
+                  s,
+                  vector,
+                  requests[vector],
+                  bound
+                  ));
+      end
+      foreach (rnd_certain[s][vector]) begin
+        after = 1'b0;
+        for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
+          if (int'(env.ctrl[s].msix_log[i].vector) == vector
+              && env.ctrl[s].msix_log[i].cycle > rnd_certain_cycle[s][vector]
+              && (!rnd_order_exact || vector == RND_ERR_VEC
+                  || env.ctrl[s].msix_log[i].p_taken >= rnd_certain_need[s][vector]))
+            after = 1'b1;
+        end
+        env.check(after, $sformatf(
+                  "side %0d vector %0d requested after its last event (%0d events, %0d requests)",
+                  s,
+                  vector,
+                  rnd_certain[s][vector],
+                  requests.exists(
+                      vector
+                  ) ? requests[vector] : 0
+                  ));
+      end
+    end
+  endfunction
+
+  // Error events count as certain vector events from the start of the run
+  function void rnd_event_count(int s, logic [MSIX_VEC_W-1:0] vector, int unsigned count);
+    if (count == 0) return;
+    rnd_certain[s][int'(vector)] = count;
+    rnd_certain_cycle[s][int'(vector)] = 0;
+    rnd_certain_need[s][int'(vector)] = 0;
+  endfunction
+
+  function void rnd_print();
+    string names[4] = '{"posted", "non-posted", "completion", "error report"};
+    for (int s = 0; s < 2; s++) begin
+      foreach (rnd_sent[s][what])
+      say($sformatf("side %s sent %0d %s", s == 0 ? "A" : "B", rnd_sent[s][what], what));
+      for (int c = 0; c < 4; c++)
+      say($sformatf("side %s checked %0d %s", s == 0 ? "A" : "B", env.sb.checked[s][c], names[c]));
+      for (int k = 0; k < 6; k++)
+      say($sformatf(
+          "side %s error events of type %0d: %0d",
+          s == 0 ? "A" : "B",
+          k,
+          env.sb.err_events[s][k] - rnd_err_base[s][k]
+          ));
+      say($sformatf("side %s MSI-X requests: %0d, error reports lost to overflow: %0d",
+                    s == 0 ? "A" : "B", env.ctrl[s].msix_log.size() - rnd_msix_base[s],
+                    rnd_lost_reports[s]));
+    end
+  endfunction
+
+  // Both sides at once for a number of cycles, then every check
+  task test_random();
+    int unsigned checked_before[2][4];
+    setup();
+    if (!$value$plusargs("RANDOM_CYCLES=%d", rnd_cycles)) rnd_cycles = 100000;
+    rnd_errors = 1'b1;
+    rnd_faults = 1'b1;
+    rnd_order_exact = 1'b1;
+    say("configuring the random run");
+    rnd_configure();
+    checked_before = env.sb.checked;
+    say($sformatf("random traffic on both sides for %0d cycles", rnd_cycles));
+    rnd_on = 1'b1;
+    rnd_stop = 1'b0;
+    rnd_drivers = 2;
+    for (int s = 0; s < 2; s++) begin
+      fork
+        automatic int side = s;
+        rnd_driver(side);
+        rnd_completer(side);
+        rnd_release(side);
+        rnd_pressure(side);
+      join_none
+    end
+    for (int k = 0; k < 10; k++) begin
+      cycles(rnd_cycles / 10);
+      say($sformatf(
+          "%0d%% done, %0d TLPs taken at A and %0d at B, %0d expectations open",
+          10 * (k + 1),
+          env.ctrl[0].rx_taken,
+          env.ctrl[1].rx_taken,
+          env.sb.pending()
+          ));
+    end
+    rnd_on = 1'b0;
+    while (rnd_drivers > 0) cycles(1);
+    say("traffic stopped, draining");
+    rnd_drain(40 * RND_TICK);
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < NUM_SPADS; i++) rnd_spad[s][i].settle();
+      for (int i = 0; i < NUM_MSGS; i++) rnd_msg[s][i].settle();
+    end
+    say("final register, counter, report and interrupt checks");
+    rnd_check_registers();
+    rnd_check_reports();
+    rnd_check_counters();
+    rnd_check_msix();
+    for (int s = 0; s < 2; s++)
+    env.check(env.sb.strict_fail[s] == 0, $sformatf(
+              "side %0d timeout reports carry the function ID and bridge tag as issued (%0d differ)",
+              s,
+              env.sb.strict_fail[s]
+              ));
+    rnd_stop = 1'b1;
+    cycles(10);
+    rnd_print();
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 4; c++)
+      env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
+                "side %0d class %0d has checks", s, c));
+      env.completer_on[s] = 1'b1;
+    end
+  endtask
