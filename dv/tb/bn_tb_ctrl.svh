@@ -390,6 +390,12 @@ class bn_ctrl_model #(
       end
     end
 
+    // Discard a partial TLP once the link is down
+    if (link == LINK_DOWN && tx_in_tlp) begin
+      tx_in_tlp = 1'b0;
+      tx_cut++;
+    end
+
     // Return credits that are due
     for (int i = cred_pending.size() - 1; i >= 0; i--) begin
       if (cred_pending[i].due <= cycle) begin
@@ -407,7 +413,8 @@ class bn_ctrl_model #(
   endfunction
 
   function void set_link(bn_link_e state);
-    if (state == LINK_DOWN) begin
+    // Credits restart from the advertised values, also for a TLP taken as the link fell
+    if (state == LINK_DOWN || link == LINK_DOWN) begin
       foreach (cred_out[i]) begin
         cred_out[i] = 0;
         cred_returned[i] = 0;

@@ -4,10 +4,12 @@
 class bn_value_hist;
   logic [31:0] values[$];
   int unsigned settled;
+  bit loose;
 
   function new(logic [31:0] initial_value = 0);
     values.push_back(initial_value);
     settled = 0;
+    loose = 1'b0;
   endfunction
 
   function void push(logic [31:0] value);
@@ -17,13 +19,16 @@ class bn_value_hist;
   // Forget every value but the last, once no write is in flight
   function void settle();
     settled = values.size() - 1;
+    loose = 1'b0;
   endfunction
 
   function int unsigned last();
     return values.size() - 1;
   endfunction
 
+  // Writes may have been lost, so any value since the last settled one is accepted
   function bit holds(logic [31:0] value, int unsigned floor);
+    if (loose && floor > settled) floor = settled;
     for (int unsigned i = floor; i < values.size(); i++) if (values[i] == value) return 1'b1;
     return 1'b0;
   endfunction
@@ -51,6 +56,9 @@ class bn_pred;
   bit data_any;
   bn_value_hist hist;
   int unsigned hist_floor;
+  bit optional;
+  bit lost;
+  bit orphan;
 
   function new();
     route = ROUTE_DROP;
@@ -71,6 +79,9 @@ class bn_pred;
     data_any = 1'b0;
     hist = null;
     hist_floor = 0;
+    optional = 1'b0;
+    lost = 1'b0;
+    orphan = 1'b0;
   endfunction
 endclass
 

@@ -25,6 +25,12 @@ class bn_scoreboard;
   int unsigned done_keys[2][$];
   int unsigned strict_fail[2];
 
+  // Requester keys owed a completion of any unsuccessful status, and what optional expectations became
+  bit owed[2][int unsigned];
+  int unsigned owed_taken[2];
+  int unsigned optional_met[2][4];
+  int unsigned optional_lost[2][4];
+
   function new(bn_ref_model ref_model);
     model = ref_model;
     foreach (reads_seen[i]) reads_seen[i] = new();
@@ -40,6 +46,9 @@ class bn_scoreboard;
     checked = '{default: 0};
     err_events = '{default: 0};
     strict_fail = '{0, 0};
+    owed_taken = '{0, 0};
+    optional_met = '{default: 0};
+    optional_lost = '{default: 0};
   endfunction
 
   function void fail(string text);
@@ -142,7 +151,13 @@ class bn_scoreboard;
           else report_diff($sformatf("posted at side %0d", y), exp_p[y][0], got);
           return;
         end
-        if (found > 0 && !lossy[y]) begin
+        for (int i = 0; i < found; i++) begin
+          if (exp_p[y][i].optional) begin
+            exp_p[y][i].lost = 1'b1;
+            optional_lost[y][CLS_P]++;
+          end
+        end
+        if (found > 0 && !lossy[y] && !all_optional(exp_p[y], found)) begin
           fail($sformatf(
                "posted at side %0d: %s left before %0d earlier writes, the first %s",
                y,
@@ -154,7 +169,9 @@ class bn_scoreboard;
         lost += found;
         for (int i = 0; i < found; i++) void'(exp_p[y].pop_front());
         pred = exp_p[y].pop_front();
-        delivered_p[pred.ingress] = pred.p_snapshot + 1;
+        if (pred.optional) optional_met[y][CLS_P]++;
+        if (pred.p_snapshot + 1 > delivered_p[pred.ingress])
+          delivered_p[pred.ingress] = pred.p_snapshot + 1;
         pred.t_out = got.t_leave;
         checked[y][CLS_P]++;
         pred.latency = (got.t_leave - pred.request.t_enter) / period_ns[y]
@@ -177,7 +194,9 @@ class bn_scoreboard;
         pred = exp_np[y][found];
         exp_np[y].delete(found);
         check_order(pred, got);
-        model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
+        if (pred.optional) optional_met[y][CLS_NP]++;
+        if (pred.orphan) model.orphaned[y][int'(hdr_req_tag(got.hdr))] = 1'b1;
+        else model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
         void'(reads_seen[y].try_put(got));
         checked[y][CLS_NP]++;
         matched++;
@@ -185,6 +204,32 @@ class bn_scoreboard;
       default: begin
         last_cpl[y] = got;
         key = cpl_key(got.hdr);
+
+        // Skip optional completions that did not come, and take an owed one in place of the rest
+        while (exp_cpl[y].exists(key) && exp_cpl[y][key].size() > 0 && exp_cpl[y][key][0].optional
+               && !same(exp_cpl[y][key][0], got)) begin
+          exp_cpl[y][key][0].lost = 1'b1;
+          optional_lost[y][CLS_CPL]++;
+          void'(exp_cpl[y][key].pop_front());
+        end
+        if (owed[y].exists(key) && cpl_status(got.hdr) != CPL_SC
+            && !(exp_cpl[y].exists(key) && exp_cpl[y][key].size() > 0
+                 && same(exp_cpl[y][key][0], got))) begin
+          if (exp_cpl[y].exists(key)) begin
+            foreach (exp_cpl[y][key][i]) begin
+              exp_cpl[y][key][i].lost = 1'b1;
+              optional_lost[y][CLS_CPL]++;
+            end
+            exp_cpl[y].delete(key);
+          end
+          owed[y].delete(key);
+          owed_taken[y]++;
+          checked[y][CLS_CPL]++;
+          matched++;
+          if (cpl_ends_read(got.hdr)) done_keys[y].push_back(key);
+          return;
+        end
+        if (exp_cpl[y].exists(key) && exp_cpl[y][key].size() == 0) exp_cpl[y].delete(key);
         if (!exp_cpl[y].exists(key) || exp_cpl[y][key].size() == 0) begin
           if (lossy[y]) ignored++;
           else fail($sformatf("unexpected completion at side %0d: %s", y, got.describe()));
@@ -192,6 +237,8 @@ class bn_scoreboard;
         end
         pred = exp_cpl[y][key].pop_front();
         if (exp_cpl[y][key].size() == 0) exp_cpl[y].delete(key);
+        if (pred.optional) optional_met[y][CLS_CPL]++;
+        if (cpl_ends_read(got.hdr)) owed[y].delete(key);
         if (!same(pred, got)) report_diff($sformatf("completion at side %0d", y), pred, got);
         else begin
           matched++;
@@ -205,7 +252,10 @@ class bn_scoreboard;
   endfunction
 
   function void observe_err(int x, bn_err_rpt_t report);
+    // Match required reports before optional ones
+    for (int pass = 0; pass < 2; pass++)
     foreach (exp_err[x][i]) begin
+      if (exp_err[x][i].optional == (pass == 0)) continue;
       if ((!exp_err[x][i].err_kind_known || exp_err[x][i].err_kind == report.kind)
           && ((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_mask) == 0) begin
         if (((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_strict_mask) != 0) begin
@@ -213,6 +263,7 @@ class bn_scoreboard;
           $display("[%0t] error report at side %0d differs in checked fields: %032x expected, %032x observed",
                    $time, x, exp_err[x][i].request.hdr, report.hdr);
         end
+        if (exp_err[x][i].optional) optional_met[x][3]++;
         exp_err[x].delete(i);
         matched++;
         checked[x][3]++;
@@ -224,6 +275,59 @@ class bn_scoreboard;
     else
       fail($sformatf(
            "unexpected error report at side %0d: type %0d hdr %032x", x, report.kind, report.hdr));
+  endfunction
+
+  static function bit all_optional(bn_pred list[$], int count);
+    for (int i = 0; i < count; i++) if (!list[i].optional) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Mark what is expected now as optional, as when an event may or may not have dropped it
+  function void make_optional(int s, bit posted, bit reads, bit cpls, bit errors);
+    if (posted) foreach (exp_p[s][i]) exp_p[s][i].optional = 1'b1;
+    if (reads) foreach (exp_np[s][i]) exp_np[s][i].optional = 1'b1;
+    if (cpls) foreach (exp_cpl[s][key]) foreach (exp_cpl[s][key][i]) exp_cpl[s][key][i].optional = 1'b1;
+    if (errors) foreach (exp_err[s][i]) exp_err[s][i].optional = 1'b1;
+  endfunction
+
+  // Drop the optional expectations that were not met, counting them
+  function void forget_optional();
+    int unsigned keys[$];
+    for (int s = 0; s < 2; s++) begin
+      for (int i = exp_p[s].size() - 1; i >= 0; i--) begin
+        if (exp_p[s][i].optional) begin
+          exp_p[s][i].lost = 1'b1;
+          optional_lost[s][CLS_P]++;
+          exp_p[s].delete(i);
+        end
+      end
+      for (int i = exp_np[s].size() - 1; i >= 0; i--) begin
+        if (exp_np[s][i].optional) begin
+          exp_np[s][i].lost = 1'b1;
+          optional_lost[s][CLS_NP]++;
+          exp_np[s].delete(i);
+        end
+      end
+      for (int i = exp_err[s].size() - 1; i >= 0; i--) begin
+        if (exp_err[s][i].optional) begin
+          exp_err[s][i].lost = 1'b1;
+          optional_lost[s][3]++;
+          exp_err[s].delete(i);
+        end
+      end
+      keys.delete();
+      foreach (exp_cpl[s][key]) keys.push_back(key);
+      foreach (keys[k]) begin
+        for (int i = exp_cpl[s][keys[k]].size() - 1; i >= 0; i--) begin
+          if (exp_cpl[s][keys[k]][i].optional) begin
+            exp_cpl[s][keys[k]][i].lost = 1'b1;
+            optional_lost[s][CLS_CPL]++;
+            exp_cpl[s][keys[k]].delete(i);
+          end
+        end
+        if (exp_cpl[s][keys[k]].size() == 0) exp_cpl[s].delete(keys[k]);
+      end
+    end
   endfunction
 
   // A completion ends its read when it is not successful or carries the last bytes

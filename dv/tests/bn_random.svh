@@ -19,12 +19,23 @@
 
   bit rnd_on;
   bit rnd_stop;
+  bit rnd_trace;
+  bit rnd_hold[2];
+  bit rnd_cpl_hold[2];
+  bit rnd_link_lost[2];
+  bit rnd_events_on;
+  int unsigned rnd_events_done[string];
+  int unsigned rnd_slack[2][8];
+  bn_pred rnd_watch_p[2][$];
+  int unsigned rnd_cut_base[2];
+  bn_pred rnd_pair_fwd[$];
+  bn_pred rnd_pair_drop[$];
   bit rnd_errors;
   bit rnd_faults;
   int unsigned rnd_drivers;
   int unsigned rnd_cycles;
   rnd_cpl_t rnd_cpls[2][$];
-  bit rnd_busy[2][int unsigned];
+  int unsigned rnd_busy[2][int unsigned];
   int unsigned rnd_next_tag[2];
   int unsigned rnd_sent[2][string];
   int unsigned rnd_gap_max[2];
@@ -55,11 +66,14 @@
     return choices[$urandom_range(choices.size() - 1)];
   endfunction
 
-  // Take a tag whose requester key has no read outstanding
+  // Take a tag whose requester key has no read outstanding and no completion expected,
+  // because a completion of a forgiven read may still come
   function logic [9:0] rnd_tag(int x, logic [15:0] req_id);
     for (int i = 0; i < 256; i++) begin
       rnd_next_tag[x] = (rnd_next_tag[x] + 1) % 256;
-      if (!rnd_busy[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x])))) break;
+      if (!rnd_busy[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x])))
+          && !env.sb.exp_cpl[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x]))))
+        break;
     end
     return 10'(rnd_next_tag[x]);
   endfunction
@@ -137,10 +151,12 @@
   function bn_pred rnd_send(int x, bn_tlp tlp, string what);
     bn_pred pred;
     pred = env.send(x, tlp);
+    if (rnd_trace) say($sformatf("send %s at side %0d: %s", what, x, tlp.describe()));
     rnd_note(x, what);
     if (pred.err_valid) rnd_note(x, $sformatf("%s refused", what));
     if (tlp.cls() == CLS_NP && pred.out != null)
-      rnd_busy[x][rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr))] = 1'b1;
+      rnd_busy[x][rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr))] = pred.route == ROUTE_FWD ?
+          1 : pred.route == ROUTE_INT ? 2 : 3;
     return pred;
   endfunction
 
@@ -161,10 +177,10 @@
     return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer write" : "register write");
   endfunction
 
-  function void rnd_reg_write1(int x, logic [12:0] offset, logic [31:0] value);
+  function bn_pred rnd_reg_write1(int x, logic [12:0] offset, logic [31:0] value);
     logic [31:0] data[$];
     data.push_back(value);
-    void'(rnd_reg_write(x, offset, data));
+    return rnd_reg_write(x, offset, data);
   endfunction
 
   // Record an MSI-X event at side y that will or may happen
@@ -180,6 +196,29 @@
     else rnd_certain[y][v] = 1;
     rnd_certain_cycle[y][v] = env.ctrl[y].cycle;
     rnd_certain_need[y][v]  = need;
+  endfunction
+
+  function void rnd_data_write(int x);
+    bn_tlp tlp;
+    tlp = rnd_request(x, 1'b1, rnd_write_size(), 1'b0);
+    void'(rnd_send(x, tlp, "write"));
+  endfunction
+
+  // The controller model lets no register write pass a queued request, so wait for
+  // the queued requests to go first, which avoids a circular wait through the tags
+  task rnd_wait_np(int x);
+    int unsigned waited;
+    waited = 0;
+    while (waited < 20000 && (env.ctrl[x].rx_presenting && env.ctrl[x].rx_cur.cls() == CLS_NP
+                              || !rnd_no_np(x))) begin
+      cycles(1, x);
+      waited++;
+    end
+  endtask
+
+  function bit rnd_no_np(int x);
+    foreach (env.ctrl[x].rx_queue[i]) if (env.ctrl[x].rx_queue[i].cls() == CLS_NP) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Forwarded writes and reads
@@ -206,7 +245,7 @@
     case ($urandom_range(11))
       0, 1: begin
         index = $urandom_range(3);
-        rnd_reg_write1(x, REG_SPAD + 13'(4 * index), $urandom());
+        void'(rnd_reg_write1(x, REG_SPAD + 13'(4 * index), $urandom()));
         rnd_spad[x][index].push(env.model.side[x].spad[index]);
       end
       2: begin
@@ -252,7 +291,7 @@
         endcase
         pred.data_any = 1'b1;
       end
-      9: rnd_reg_write1(x, $urandom_range(1) ? REG_DB_STATUS : REG_MSG_STATUS, $urandom());
+      9: void'(rnd_reg_write1(x, $urandom_range(1) ? REG_DB_STATUS : REG_MSG_STATUS, $urandom()));
       default: begin
         // Mask and unmask the upper doorbells, which may then raise their vectors
         if ($urandom_range(2) == 0) begin
@@ -261,10 +300,10 @@
           void'(rnd_reg_write(x, REG_DB_MASK_SET, data));
           rnd_unmask_events(x, data[1]);
         end else if ($urandom_range(1) == 0) begin
-          rnd_reg_write1(x, REG_DB_MASK_SET, 32'(16'($urandom())) << 16);
+          void'(rnd_reg_write1(x, REG_DB_MASK_SET, 32'(16'($urandom())) << 16));
         end else begin
           data.push_back(32'(16'($urandom())) << 16);
-          rnd_reg_write1(x, REG_DB_MASK_CLR, data[0]);
+          void'(rnd_reg_write1(x, REG_DB_MASK_CLR, data[0]));
           rnd_unmask_events(x, data[0]);
         end
       end
@@ -288,9 +327,9 @@
       0, 1, 2: begin
         bits = 0;
         repeat ($urandom_range(1, 3)) bits[$urandom_range(NUM_DOORBELLS-1)] = 1'b1;
-        rnd_reg_write1(x, REG_PEER_DB_SET, bits);
+        pred = rnd_reg_write1(x, REG_PEER_DB_SET, bits);
         for (int i = 0; i < NUM_DOORBELLS; i++)
-        if (bits[i])
+        if (bits[i] && pred.route == ROUTE_INT)
           rnd_event(
               y,
               11'(env.model.side[y].vec_map[i]),
@@ -301,15 +340,17 @@
       3, 4: begin
         index = 4 + $urandom_range(3);
         value = $urandom();
-        rnd_reg_write1(x, REG_PEER_SPAD + 13'(4 * index), value);
-        rnd_spad[y][index].push(value);
+        pred = rnd_reg_write1(x, REG_PEER_SPAD + 13'(4 * index), value);
+        if (pred.route == ROUTE_INT) rnd_spad[y][index].push(value);
       end
       5: begin
         index = $urandom_range(NUM_MSGS - 1);
         value = $urandom();
-        rnd_reg_write1(x, REG_PEER_MSG + 13'(4 * index), value);
-        rnd_msg[y][index].push(value);
-        rnd_event(y, VEC_MSG, 1'b1, env.model.p_count[x] + rnd_p_base[y]);
+        pred = rnd_reg_write1(x, REG_PEER_MSG + 13'(4 * index), value);
+        if (pred.route == ROUTE_INT) begin
+          rnd_msg[y][index].push(value);
+          rnd_event(y, VEC_MSG, 1'b1, env.model.p_count[x] + rnd_p_base[y]);
+        end
       end
       6, 7, 8: begin
         index = $urandom_range(NUM_SPADS - 1);
@@ -338,24 +379,31 @@
           1: base = 64'h1_0000_0000 - off(seg_bytes / 2);
           default: base = env.seg_base(x, seg);
         endcase
-        env.set_seg(x, seg, base, !rnd_errors || $urandom_range(9) != 0);
+        if (rnd_errors && $urandom_range(9) == 0) begin
+          env.set_seg(x, seg, base, 1'b0);
+          repeat ($urandom_range(1, 6)) rnd_data_write(x);
+        end
+        env.set_seg(x, seg, base, 1'b1);
         rnd_note(x, "table write");
       end
       2: begin
         entry = $urandom_range(env.model.num_rids - 1);
-        rnd_reg_write1(x, REG_RID_TABLE + 13'(4 * entry), {
-                       (!rnd_errors || $urandom_range(3) != 0), 15'd0, env.host_rid(x, entry)});
+        if (rnd_errors && $urandom_range(3) == 0) begin
+          void'(rnd_reg_write1(x, REG_RID_TABLE + 13'(4 * entry), {16'h0000, env.host_rid(x, entry)}));
+          repeat ($urandom_range(1, 6)) rnd_data_write(x);
+        end
+        void'(rnd_reg_write1(x, REG_RID_TABLE + 13'(4 * entry), {16'h8000, env.host_rid(x, entry)}));
       end
       3: begin
-        rnd_reg_write1(x, REG_BAR2_LIMIT, $urandom_range(3) != 0 ? 32'h0010_0000 :
-                           32'h000c_0000 + 32'(4 * $urandom_range(65535)));
+        void'(rnd_reg_write1(x, REG_BAR2_LIMIT, $urandom_range(3) != 0 ? 32'h0010_0000 :
+                           32'h000c_0000 + 32'(4 * $urandom_range(65535))));
       end
       default: begin
         // Run a few requests under another control value, then restore it
-        rnd_reg_write1(x, REG_CTRL, rnd_errors ? rnd_pick('{32'h1f, 32'h07, 32'h0f, 32'h13, 32'h15})
-                           : 32'h17);
-        repeat ($urandom_range(1, 6)) rnd_data(x);
-        rnd_reg_write1(x, REG_CTRL, 32'h17);
+        void'(rnd_reg_write1(x, REG_CTRL, rnd_errors ? rnd_pick('{32'h1f, 32'h07, 32'h0f, 32'h13, 32'h15})
+                           : 32'h17));
+        repeat ($urandom_range(1, 6)) rnd_data_write(x);
+        void'(rnd_reg_write1(x, REG_CTRL, 32'h17));
       end
     endcase
   endtask
@@ -416,8 +464,10 @@
   task rnd_driver(int x);
     int unsigned pick;
     while (rnd_on) begin
-      while (env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      while (rnd_hold[x] || env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      if (!rnd_on) break;
       pick = $urandom_range(99);
+      if (pick >= 70 && rnd_errors) rnd_wait_np(x);
       if (pick < 70 || !rnd_errors) rnd_data(x);
       else if (pick < 80) rnd_local(x);
       else if (pick < 92) rnd_peer(x);
@@ -439,19 +489,29 @@
   // Readies, credit returns and the sideband sinks change every few hundred cycles
   task rnd_pressure(int s);
     while (rnd_on) begin
+      if (rnd_events_on) begin
+        rnd_calm(s);
+        cycles(20, s);
+        continue;
+      end
       for (int c = 0; c < 3; c++) env.ctrl[s].tx_ready_pct[c] = rnd_pick('{100, 100, 80, 50, 25});
       if ($urandom_range(7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
       env.ctrl[s].cred_delay = rnd_pick('{4, 20, 60, 150, 300});
       env.ctrl[s].msix_ready_pct = rnd_pick('{100, 60, 20});
-      env.ctrl[s].err_ready_pct = rnd_pick('{100, 100, 60, 10});
+      env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_pick('{100, 100, 60, 10});
       rnd_gap_max[s] = rnd_pick('{0, 2, 8, 30});
       cycles($urandom_range(100, 600), s);
     end
+    rnd_calm(s);
+  endtask
+
+  // Readies high and credits flowing, so that a reset handshake ends within its bound
+  function void rnd_calm(int s);
     env.ctrl[s].tx_ready_pct = '{100, 100, 100};
     env.ctrl[s].cred_delay = 20;
     env.ctrl[s].msix_ready_pct = 100;
     env.ctrl[s].err_ready_pct = 100;
-  endtask
+  endfunction
 
   function void rnd_schedule(int s, rnd_cpl_t item);
     int i;
@@ -499,10 +559,22 @@
     bit ro;
     period = env.ctrl[s].period_ns;
     tag = int'(hdr_req_tag(request.hdr));
-    if (!env.model.read_by_tag[s].exists(tag)) return;
-    original = env.model.read_by_tag[s][tag];
     env.completer_split[s] = $urandom_range(1) ? 64 : 128;
     env.completion_parts(s, request, parts);
+
+    // Complete a read whose requester went away, so that its tag ends
+    if (env.model.orphaned[s].exists(tag)) begin
+      due = $realtime + period * $urandom_range(20, 200);
+      if (rnd_trace)
+        say($sformatf("plan %0d parts at side %0d orphaned tag %0d for %s", parts.size(), s, tag,
+                      request.describe()));
+      foreach (parts[i]) rnd_schedule(s, rnd_item(due + period * i, parts[i], RND_FWD, tag,
+                                                  i == parts.size() - 1));
+      rnd_note(s, "orphaned read completed");
+      return;
+    end
+    if (!env.model.read_by_tag[s].exists(tag)) return;
+    original = env.model.read_by_tag[s][tag];
     completer = $urandom_range(2) == 0 ? env.host_rid(s, $urandom_range(3)) : env.completer_id[s];
     ro = $urandom_range(9) == 0;
     foreach (parts[i]) begin
@@ -510,6 +582,9 @@
       if (ro) parts[i].hdr[13] = 1'b1;
     end
     fate = rnd_faults ? $urandom_range(99) : 99;
+
+    // No timeouts while an event waits for the bridge to go idle
+    if (rnd_events_on && fate < 3) fate = 99;
     at = $urandom_range(parts.size() - 1);
     stray_at = 1000;
 
@@ -588,6 +663,9 @@
     // Latency of the first part, small gaps after
     due = $realtime + period * ($urandom_range(9) == 0 ? $urandom_range(300, 700) :
                                 $urandom_range(20, 200));
+    if (rnd_trace)
+      say($sformatf("plan %0d parts at side %0d tag %0d due %0t for %s", parts.size(), s, tag, due,
+                    original.describe()));
     foreach (parts[i]) begin
       rnd_schedule(s, rnd_item(due, parts[i], i == stray_at ? RND_UNEXP : RND_FWD, tag,
                                i == parts.size() - 1));
@@ -610,38 +688,353 @@
       env.ctrl[s].send(item.tlp);
       return;
     end
-    if (!env.model.read_by_tag[s].exists(item.bridge_tag)) begin
+    if (!env.model.read_by_tag[s].exists(item.bridge_tag)
+        && !env.model.orphaned[s].exists(item.bridge_tag)) begin
       rnd_note(s, "completion withheld");
       return;
     end
+    if (rnd_trace) say($sformatf("emit at side %0d tag %0d: %s", s, item.bridge_tag, item.tlp.describe()));
     void'(env.send(s, item.tlp));
-    if (item.retire || cpl_status(item.tlp.hdr) != CPL_SC)
+    if (item.retire || cpl_status(item.tlp.hdr) != CPL_SC) begin
       env.model.read_by_tag[s].delete(item.bridge_tag);
+      env.model.orphaned[s].delete(item.bridge_tag);
+    end
   endfunction
 
   // Completer of the reads that leave at side s
   task rnd_completer(int s);
     while (!rnd_stop) begin
-      while (env.held_reads[s].size() > 0) rnd_plan(s, env.held_reads[s].pop_front());
-      while (rnd_cpls[s].size() > 0 && rnd_cpls[s][0].due <= $realtime)
-        rnd_emit(s, rnd_cpls[s].pop_front());
+      if (rnd_link_lost[s]) begin
+        env.held_reads[s].delete();
+        rnd_cpls[s].delete();
+      end
+      if (!rnd_cpl_hold[s]) begin
+        while (env.held_reads[s].size() > 0) rnd_plan(s, env.held_reads[s].pop_front());
+        while (rnd_cpls[s].size() > 0 && rnd_cpls[s][0].due <= $realtime)
+          rnd_emit(s, rnd_cpls[s].pop_front());
+      end
       cycles(1, s);
+    end
+  endtask
+
+  // Hold both drivers and completers until the receive ports are idle
+  // Requests waiting for tags held by timed-out reads can take 16 ticks
+  task rnd_quiesce(output bit idle);
+    int unsigned waited;
+    rnd_hold = '{1, 1};
+    waited = 0;
+    while (!(env.ctrl[0].rx_queue.size() == 0 || rnd_only_cpls(0))
+           || !(env.ctrl[1].rx_queue.size() == 0 || rnd_only_cpls(1))) begin
+      cycles(1);
+      if (++waited > 24 * RND_TICK) break;
+    end
+    rnd_cpl_hold = '{1, 1};
+    waited = 0;
+    while (!env.ctrl[0].rx_idle() || !env.ctrl[1].rx_idle()) begin
+      cycles(1);
+      if (++waited > 8 * RND_TICK) break;
+    end
+    idle = env.ctrl[0].rx_idle() && env.ctrl[1].rx_idle();
+    if (!idle) say("receive ports still busy, event skipped");
+  endtask
+
+  function bit rnd_only_cpls(int s);
+    foreach (env.ctrl[s].rx_queue[i]) if (env.ctrl[s].rx_queue[i].cls() != CLS_CPL) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function void rnd_resume();
+    rnd_hold = '{0, 0};
+    rnd_cpl_hold = '{0, 0};
+  endfunction
+
+  // Reads of side o through side v, whose completions may now end unsuccessfully
+  function void rnd_owe_reads(int o);
+    foreach (rnd_busy[o][key]) begin
+      if (rnd_busy[o][key] == 1) begin
+        env.sb.owed[o][key] = 1'b1;
+        if (env.sb.exp_cpl[o].exists(key))
+          foreach (env.sb.exp_cpl[o][key][i])
+          if (env.sb.exp_cpl[o][key][i].route == ROUTE_GEN_UR)
+            env.sb.exp_cpl[o][key][i].optional = 1'b1;
+      end
+    end
+  endfunction
+
+  // Forget requester keys of side s whose reads get no completion, and make their completions optional
+  function void rnd_forgive(int s, bit all_kinds);
+    int unsigned keys[$];
+    foreach (rnd_busy[s][key]) if (all_kinds || rnd_busy[s][key] != 3) keys.push_back(key);
+    foreach (keys[k]) begin
+      rnd_busy[s].delete(keys[k]);
+      env.sb.owed[s].delete(keys[k]);
+      if (env.sb.exp_cpl[s].exists(keys[k]))
+        foreach (env.sb.exp_cpl[s][keys[k]][i]) env.sb.exp_cpl[s][keys[k]][i].optional = 1'b1;
+      rnd_note(s, "read forgiven");
+    end
+  endfunction
+
+  // Reads of side v outstanding on the other link become orphaned
+  function void rnd_orphan(int v);
+    int o;
+    o = 1 - v;
+    foreach (env.model.read_by_tag[o][tag]) env.model.orphaned[o][tag] = 1'b1;
+    env.model.read_by_tag[o].delete();
+    foreach (env.sb.exp_np[o][i]) begin
+      env.sb.exp_np[o][i].optional = 1'b1;
+      env.sb.exp_np[o][i].orphan = 1'b1;
+    end
+  endfunction
+
+  // Timeouts still to come at side v will not happen
+  function void rnd_drop_timeouts(int v);
+    foreach (env.sb.exp_err[v][i]) begin
+      if (env.sb.exp_err[v][i].err_kind == ERR_CPL_TIMEOUT) begin
+        env.sb.exp_err[v][i].optional = 1'b1;
+        rnd_slack[v][int'(ERR_CPL_TIMEOUT)]++;
+      end
+    end
+  endfunction
+
+  function void rnd_link_event(int s, bit certain);
+    rnd_event(s, 11'd33, certain, 0);
+  endfunction
+
+  // Link of side v down in mid-traffic, then back
+  task rnd_link_down(int v);
+    bit idle;
+    int o;
+    o = 1 - v;
+    say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
+    rnd_quiesce(idle);
+    if (!idle) begin
+      rnd_resume();
+      rnd_note(v, "event skipped");
+      return;
+    end
+    rnd_link_lost[v] = 1'b1;
+    env.model.read_by_tag[v].delete();
+    env.model.orphaned[v].delete();
+    foreach (env.sb.exp_p[v][i]) rnd_watch_p[v].push_back(env.sb.exp_p[v][i]);
+    env.sb.make_optional(v, 1'b1, 1'b1, 1'b1, 1'b0);
+    rnd_owe_reads(o);
+    rnd_drop_timeouts(v);
+    rnd_forgive(v, 1'b1);
+    rnd_orphan(v);
+    env.sb.delivered_p[o] = env.model.p_count[o];
+    rnd_order_exact = 1'b0;
+    env.model.side[v].link = LINK_DOWN;
+    env.ctrl[v].set_link(LINK_DOWN);
+    rnd_link_event(o, 1'b1);
+
+    // Let the other side run against the down link
+    cycles(80, o);
+    rnd_hold[o] = 1'b0;
+    rnd_cpl_hold[o] = 1'b0;
+    cycles($urandom_range(300, 1500), v);
+    rnd_quiesce(idle);
+    env.model.side[v].link = LINK_L0;
+    env.ctrl[v].set_link(LINK_L0);
+    rnd_link_lost[v] = 1'b0;
+    rnd_link_event(o, 1'b1);
+    cycles(100, o);
+    rnd_resume();
+    rnd_note(v, "link down");
+  endtask
+
+  // L1 entry while traffic pauses, then wake by new traffic
+  task rnd_l1(int v);
+    int unsigned waited;
+    bit entered;
+    say($sformatf("side %s may enter L1", v == 0 ? "A" : "B"));
+    rnd_hold = '{1, 1};
+    env.ctrl[v].l1_enable = 1'b1;
+    waited = 0;
+    while (env.ctrl[v].link != LINK_L1 && waited < 16 * RND_TICK) begin
+      cycles(1, v);
+      waited++;
+    end
+    entered = env.ctrl[v].link == LINK_L1;
+    if (entered) cycles($urandom_range(50, 400), v);
+    rnd_hold = '{0, 0};
+    waited = 0;
+    while (env.ctrl[v].link != LINK_L0 && waited < 4000) begin
+      cycles(1, v);
+      waited++;
+    end
+    env.ctrl[v].l1_enable = 1'b0;
+    env.check(entered && env.ctrl[v].link == LINK_L0, $sformatf(
+              "side %0d %s L1 and is back in L0 %0d cycles after traffic resumed", v, entered ?
+                  "entered" : "did not enter", waited));
+    rnd_note(v, entered ? "L1 entered" : "L1 not reached");
+  endtask
+
+  // Per-side settings of the random run
+  task rnd_configure_side(int s);
+    int unsigned seg_bytes;
+    seg_bytes = 1 << env.model.seg_log2(s);
+    env.set_seg(s, 1, 64'h1_0000_0000 - off(seg_bytes / 2), 1'b1);
+    if (s == 1) env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0000_0003);
+    for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
+    env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
+    env.reg_write(s, REG_CPL_TIMEOUT, RND_TICK);
+    env.reg_write(s, REG_ERR_STATUS, 32'h1);
+    for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
+    for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
+  endtask
+
+  // Reset of side v alone in mid-traffic, with accesses waiting as it ends
+  task rnd_reset(int v);
+    int o;
+    bn_tlp tlp;
+    bn_pred fwd;
+    bn_pred drop;
+    int unsigned waited;
+    int unsigned taken;
+    bit idle;
+    o = 1 - v;
+    say($sformatf("reset of side %s", v == 0 ? "A" : "B"));
+    rnd_quiesce(idle);
+    if (!idle) begin
+      rnd_resume();
+      rnd_note(v, "event skipped");
+      return;
+    end
+
+    // Everything toward v and inside both crossings may be lost
+    rnd_link_lost[v] = 1'b1;
+    env.model.read_by_tag[v].delete();
+    env.model.orphaned[v].delete();
+    env.sb.make_optional(v, 1'b1, 1'b1, 1'b1, 1'b1);
+    env.sb.make_optional(o, 1'b1, 1'b1, 1'b0, 1'b0);
+    rnd_forgive(o, 1'b0);
+    rnd_forgive(v, 1'b1);
+    rnd_orphan(v);
+    env.sb.delivered_p = env.model.p_count;
+    rnd_order_exact = 1'b0;
+
+    env.ctrl[v].vif.rst_n = 1'b0;
+    env.ctrl[v].abort_rx();
+    env.model.side[v].reset();
+    env.model.side[v].in_reset = 1'b1;
+    foreach (env.ctrl[v].cred_out[i]) begin
+      env.ctrl[v].cred_out[i] = 0;
+      env.ctrl[v].cred_returned[i] = 0;
+    end
+    env.ctrl[v].cred_pending.delete();
+    for (int i = 0; i < NUM_SPADS; i++) begin
+      rnd_spad[v][i] = new(0);
+      if (i >= 4) rnd_spad[o][i].loose = 1'b1;
+    end
+    for (int i = 0; i < NUM_MSGS; i++) begin
+      rnd_msg[v][i] = new(0);
+      rnd_msg[o][i].loose = 1'b1;
+    end
+    rnd_possible[v].delete();
+    rnd_certain[v].delete();
+    rnd_certain_cycle[v].delete();
+    rnd_certain_need[v].delete();
+    rnd_link_event(o, 1'b1);
+    cycles($urandom_range(10, 60), v);
+    rnd_cpl_hold[o] = 1'b0;
+
+    // Accesses presented as the reset ends, at v a register read and a write that
+    // finds forwarding off, at o a write that may be dropped or forwarded
+    rnd_msix_base[v] = env.ctrl[v].msix_log.size();
+    for (int k = 0; k < 8; k++) begin
+      rnd_err_base[v][k] = env.sb.err_events[v][k];
+      rnd_slack[v][k] = 0;
+    end
+    rnd_watch_p[v].delete();
+    rnd_cut_base[v] = env.ctrl[v].tx_cut;
+    void'(rnd_reg_read(v, REG_ID));
+    tlp = rnd_request(v, 1'b1, rnd_write_size(), 1'b0);
+    void'(rnd_send(v, tlp, "write"));
+    taken = env.ctrl[v].rx_taken;
+    env.ctrl[v].vif.rst_n = 1'b1;
+    waited = 0;
+    while (env.ctrl[v].vif.rst) begin
+      cycles(1, v);
+      waited++;
+    end
+    tlp = rnd_request(o, 1'b1, rnd_write_size(), 1'b0);
+    tlp.set_ep(1'b0);
+    drop = env.model.predict(o, tlp);
+    env.model.side[v].in_reset = 1'b0;
+    fwd = env.model.predict(o, tlp);
+    env.model.side[v].in_reset = 1'b1;
+    if (drop.err_kind == ERR_PEER_DROP && fwd.route == ROUTE_FWD) begin
+      drop.optional = 1'b1;
+      fwd.optional = 1'b1;
+      rnd_pair_fwd.push_back(fwd);
+      rnd_pair_drop.push_back(drop);
+      env.sb.add(fwd);
+      rnd_slack[o][int'(ERR_PEER_DROP)]++;
+    end
+    env.sb.add(drop);
+    env.ctrl[o].send(tlp);
+    rnd_note(o, "write at the reset end");
+    env.model.side[v].in_reset = 1'b0;
+    rnd_link_lost[v] = 1'b0;
+    rnd_link_event(v, 1'b0);
+    rnd_link_event(o, 1'b1);
+
+    // Wait for the handshake and quiet period, then configure v again
+    waited = 0;
+    while (env.ctrl[v].rx_taken < taken + 2 && waited < 2000) begin
+      cycles(1, v);
+      waited++;
+    end
+    env.check(env.ctrl[v].rx_taken >= taken + 2, $sformatf(
+              "side %0d took the accesses waiting at its reset end %0d cycles after release", v,
+              waited));
+    cycles(100, v);
+    env.configure(v);
+    rnd_configure_side(v);
+
+    // The configuration clears the counters after the first accesses were counted
+    env.drain(2000);
+    for (int k = 0; k < 8; k++) begin
+      rnd_err_base[v][k] = env.sb.err_events[v][k];
+      rnd_slack[v][k] = 0;
+    end
+    waited = 0;
+    while ((env.ctrl[o].vif.quarantine || env.ctrl[v].vif.quarantine) && waited < 20000) begin
+      cycles(1, o);
+      waited++;
+    end
+    cycles(20, o);
+
+    // The write at the reset end may have been dropped, so later requests need not wait for it
+    env.sb.delivered_p = env.model.p_count;
+    rnd_resume();
+    rnd_note(v, "reset");
+  endtask
+
+  // Link events and resets at random points of the run
+  task rnd_events();
+    string names[6] = '{"l1 A", "l1 B", "down A", "down B", "reset A", "reset B"};
+    int unsigned order[6] = '{0, 1, 2, 3, 4, 5};
+    order.shuffle();
+    foreach (order[i]) begin
+      cycles($urandom_range(rnd_cycles / 10, rnd_cycles / 8));
+      if (!rnd_on) break;
+      rnd_events_on = 1'b1;
+      for (int s = 0; s < 2; s++) rnd_calm(s);
+      case (order[i] / 2)
+        0: rnd_l1(order[i] % 2);
+        1: rnd_link_down(order[i] % 2);
+        default: rnd_reset(order[i] % 2);
+      endcase
+      rnd_events_on = 1'b0;
+      rnd_events_done[names[order[i]]] = 1;
     end
   endtask
 
   // Windows above 4 GB and across it, shared vectors, coalescing, credits and the timeout
   task rnd_configure();
-    int unsigned seg_bytes;
     for (int s = 0; s < 2; s++) begin
-      seg_bytes = 1 << env.model.seg_log2(s);
-      env.set_seg(s, 1, 64'h1_0000_0000 - off(seg_bytes / 2), 1'b1);
-      if (s == 1) env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0000_0003);
-      for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
-      env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
-      env.reg_write(s, REG_CPL_TIMEOUT, RND_TICK);
-      env.reg_write(s, REG_ERR_STATUS, 32'h1);
-      for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
-      for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
+      rnd_configure_side(s);
       env.ctrl[s].cred_adv[0] = rnd_pick('{4, 8, 32});
       env.ctrl[s].cred_adv[1] = rnd_pick('{64, 96, 256});
       env.ctrl[s].cred_adv[2] = rnd_pick('{2, 6, 32});
@@ -663,7 +1056,14 @@
       env.sb.done_keys[s].delete();
       env.completer_on[s] = 1'b0;
       rnd_lost_reports[s] = 0;
+      rnd_watch_p[s].delete();
+      rnd_cut_base[s] = env.ctrl[s].tx_cut;
+      for (int k = 0; k < 8; k++) rnd_slack[s][k] = 0;
     end
+    rnd_hold = '{0, 0};
+    rnd_cpl_hold = '{0, 0};
+    rnd_link_lost = '{0, 0};
+    rnd_events_on = 1'b0;
   endtask
 
   // Wait until every expectation but lost error reports is met
@@ -717,28 +1117,53 @@
     end
   endtask
 
-  // Counters against the events the model predicted
+  // Counters against the events the model predicted, within the events left open
   task rnd_check_counters();
-    int unsigned expected;
+    int unsigned high;
+    int unsigned low;
+    int unsigned value;
+    int unsigned lost;
+    int unsigned cut;
+    bn_pred pred;
     bn_err_e kinds[6] = '{ERR_UR, ERR_MALFORMED, ERR_POISONED, ERR_PEER_DROP, ERR_UNEXP_CPL,
                           ERR_CPL_TIMEOUT};
     logic [12:0] offsets[6] = '{REG_CNT_UR, REG_CNT_MALFORMED, REG_CNT_POISONED,
                                 REG_CNT_PEER_DROP, REG_CNT_UNEXP_CPL, REG_CNT_TIMEOUT};
     for (int s = 0; s < 2; s++) begin
+      lost = 0;
+      foreach (rnd_watch_p[s][i]) lost += rnd_watch_p[s][i].lost;
+      cut = env.ctrl[s].tx_cut - rnd_cut_base[s];
       for (int k = 0; k < 6; k++) begin
-        expected = env.sb.err_events[s][int'(kinds[k])] - rnd_err_base[s][int'(kinds[k])];
-        void'(env.reg_read_expect(s, offsets[k], expected));
-        rnd_note(s, "counter read");
+        high = env.sb.err_events[s][int'(kinds[k])] - rnd_err_base[s][int'(kinds[k])];
+        low = high - rnd_slack[s][int'(kinds[k])];
+        if (kinds[k] == ERR_PEER_DROP) begin
+          high += lost;
+          low  += (lost > cut) ? lost - cut : 0;
+        end
+        pred = rnd_reg_read(s, offsets[k]);
+        pred.data_any = 1'b1;
+        rnd_drain(2000);
+        value = env.last_reg_value(s);
+        env.check(value >= low && value <= high, $sformatf(
+                  "side %0d counter at 0x%03x reads %0d for %0d to %0d events", s, offsets[k],
+                  value, low, high));
       end
     end
-    rnd_drain(4000);
   endtask
+
+  // Last value written, or any since the last settled one where writes were lost
+  function void rnd_final_read(int s, logic [12:0] offset, bn_value_hist hist);
+    bn_pred pred;
+    pred = rnd_reg_read(s, offset);
+    pred.hist = hist;
+    pred.hist_floor = hist.last();
+  endfunction
 
   // Every register the run changed, read back once nothing is in flight
   task rnd_check_registers();
     for (int s = 0; s < 2; s++) begin
-      for (int i = 0; i < NUM_SPADS; i++) void'(rnd_reg_read(s, REG_SPAD + 13'(4 * i)));
-      for (int i = 0; i < NUM_MSGS; i++) void'(rnd_reg_read(s, REG_MSG_IN + 13'(4 * i)));
+      for (int i = 0; i < NUM_SPADS; i++) rnd_final_read(s, REG_SPAD + 13'(4 * i), rnd_spad[s][i]);
+      for (int i = 0; i < NUM_MSGS; i++) rnd_final_read(s, REG_MSG_IN + 13'(4 * i), rnd_msg[s][i]);
       void'(rnd_reg_read(s, REG_DB_MASK));
       void'(rnd_reg_read(s, REG_CTRL));
       void'(rnd_reg_read(s, REG_BAR2_LIMIT));
@@ -767,7 +1192,8 @@
         requests[v] = requests.exists(v) ? requests[v] + 1 : 1;
       end
       errors = 0;
-      for (int k = 0; k < 8; k++) errors += env.sb.err_events[s][k] - rnd_err_base[s][k];
+      for (int k = 0; k < 8; k++)
+      errors += env.sb.err_events[s][k] - rnd_err_base[s][k] - rnd_slack[s][k];
       rnd_event_count(s, RND_ERR_VEC, errors);
       foreach (requests[vector]) begin
         bound = (rnd_possible[s].exists(vector) ? rnd_possible[s][vector] : 0)
@@ -810,6 +1236,23 @@
     rnd_certain_need[s][int'(vector)] = 0;
   endfunction
 
+  // A write met at the end of a reset was either dropped or forwarded, never both
+  function void rnd_check_pairs();
+    int unsigned forwarded;
+    int unsigned dropped;
+    forwarded = 0;
+    dropped = 0;
+    foreach (rnd_pair_fwd[i]) begin
+      env.check(rnd_pair_fwd[i].lost != rnd_pair_drop[i].lost, $sformatf(
+                "write at the reset end %s", rnd_pair_fwd[i].lost ? (rnd_pair_drop[i].lost ?
+                "vanished" : "was dropped") : (rnd_pair_drop[i].lost ? "was forwarded" :
+                "was both forwarded and dropped")));
+      forwarded += !rnd_pair_fwd[i].lost;
+      dropped += !rnd_pair_drop[i].lost;
+    end
+    say($sformatf("writes at a reset end: %0d forwarded, %0d dropped", forwarded, dropped));
+  endfunction
+
   function void rnd_print();
     string names[4] = '{"posted", "non-posted", "completion", "error report"};
     for (int s = 0; s < 2; s++) begin
@@ -824,6 +1267,16 @@
           k,
           env.sb.err_events[s][k] - rnd_err_base[s][k]
           ));
+      for (int c = 0; c < 4; c++)
+      say($sformatf(
+          "side %s optional %s: %0d met, %0d lost to link events and resets",
+          s == 0 ? "A" : "B",
+          names[c],
+          env.sb.optional_met[s][c],
+          env.sb.optional_lost[s][c]
+          ));
+      say($sformatf("side %s owed completions taken: %0d", s == 0 ? "A" : "B",
+                    env.sb.owed_taken[s]));
       say($sformatf("side %s MSI-X requests: %0d, error reports lost to overflow: %0d",
                     s == 0 ? "A" : "B", env.ctrl[s].msix_log.size() - rnd_msix_base[s],
                     rnd_lost_reports[s]));
@@ -835,8 +1288,10 @@
     int unsigned checked_before[2][4];
     setup();
     if (!$value$plusargs("RANDOM_CYCLES=%d", rnd_cycles)) rnd_cycles = 100000;
-    rnd_errors = 1'b1;
-    rnd_faults = 1'b1;
+    rnd_trace = $test$plusargs("RANDOM_TRACE");
+    // Plusargs leave out errors, completer faults or link events and resets when a seed is debugged
+    rnd_errors = !$test$plusargs("RANDOM_NO_ERRORS");
+    rnd_faults = !$test$plusargs("RANDOM_NO_FAULTS");
     rnd_order_exact = 1'b1;
     say("configuring the random run");
     rnd_configure();
@@ -845,6 +1300,11 @@
     rnd_on = 1'b1;
     rnd_stop = 1'b0;
     rnd_drivers = 2;
+    if (!$test$plusargs("RANDOM_NO_EVENTS")) begin
+      fork
+        rnd_events();
+      join_none
+    end
     for (int s = 0; s < 2; s++) begin
       fork
         automatic int side = s;
@@ -865,18 +1325,24 @@
           ));
     end
     rnd_on = 1'b0;
-    while (rnd_drivers > 0) cycles(1);
+    while (rnd_drivers > 0 || rnd_events_on) cycles(1);
     say("traffic stopped, draining");
     rnd_drain(40 * RND_TICK);
     for (int s = 0; s < 2; s++) begin
-      for (int i = 0; i < NUM_SPADS; i++) rnd_spad[s][i].settle();
-      for (int i = 0; i < NUM_MSGS; i++) rnd_msg[s][i].settle();
+      for (int i = 0; i < NUM_SPADS; i++) if (!rnd_spad[s][i].loose) rnd_spad[s][i].settle();
+      for (int i = 0; i < NUM_MSGS; i++) if (!rnd_msg[s][i].loose) rnd_msg[s][i].settle();
     end
+    env.sb.forget_optional();
     say("final register, counter, report and interrupt checks");
     rnd_check_registers();
     rnd_check_reports();
     rnd_check_counters();
     rnd_check_msix();
+    rnd_check_pairs();
+    for (int s = 0; s < 2; s++)
+    env.check(rnd_busy[s].size() == 0, $sformatf(
+              "side %0d has a completion for every read (%0d keys still open)", s,
+              rnd_busy[s].size()));
     for (int s = 0; s < 2; s++)
     env.check(env.sb.strict_fail[s] == 0, $sformatf(
               "side %0d timeout reports carry the function ID and bridge tag as issued (%0d differ)",
@@ -886,6 +1352,7 @@
     rnd_stop = 1'b1;
     cycles(10);
     rnd_print();
+    foreach (rnd_events_done[name]) say($sformatf("event done: %s", name));
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < 4; c++)
       env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
