@@ -38,7 +38,8 @@ DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 
-# Random mixed traffic on fixed seeds, with clocks apart in some runs
+# Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
+# build runs fewer cycles to stay within about a minute per seed.
 DV_RUNS_RANDOM_default := random1:101:random random2:102:random random3:103:random \
   random4:104:random random5:105:random random6:106:random
 DV_RUNS_RANDOM_small := random7:107:random random8:108:random random9:109:random
@@ -49,7 +50,9 @@ DV_RUNS_large += $(DV_RUNS_RANDOM_large)
 DV_ARGS_random2 := $(DV_SKEW_AB)
 DV_ARGS_random5 := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.233
 DV_ARGS_random8 := $(DV_SKEW_AB)
-DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233
+DV_ARGS_random10 := +RANDOM_CYCLES=60000
+DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
+DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default build
 SEEDS ?= 4

@@ -195,8 +195,14 @@ class bn_scoreboard;
         exp_np[y].delete(found);
         check_order(pred, got);
         if (pred.optional) optional_met[y][CLS_NP]++;
-        if (pred.orphan) model.orphaned[y][int'(hdr_req_tag(got.hdr))] = 1'b1;
-        else model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
+        // A tag issued again is no longer orphaned
+        if (pred.orphan) begin
+          model.orphaned[y][int'(hdr_req_tag(got.hdr))] = 1'b1;
+          model.read_by_tag[y].delete(int'(hdr_req_tag(got.hdr)));
+        end else begin
+          model.read_by_tag[y][int'(hdr_req_tag(got.hdr))] = pred.request;
+          model.orphaned[y].delete(int'(hdr_req_tag(got.hdr)));
+        end
         void'(reads_seen[y].try_put(got));
         checked[y][CLS_NP]++;
         matched++;

@@ -24,6 +24,7 @@
   bit rnd_cpl_hold[2];
   bit rnd_link_lost[2];
   bit rnd_events_on;
+  bit rnd_events_left;
   int unsigned rnd_events_done[string];
   int unsigned rnd_slack[2][8];
   bn_pred rnd_watch_p[2][$];
@@ -789,7 +790,7 @@
   // Timeouts still to come at side v will not happen
   function void rnd_drop_timeouts(int v);
     foreach (env.sb.exp_err[v][i]) begin
-      if (env.sb.exp_err[v][i].err_kind == ERR_CPL_TIMEOUT) begin
+      if (env.sb.exp_err[v][i].err_kind == ERR_CPL_TIMEOUT && !env.sb.exp_err[v][i].optional) begin
         env.sb.exp_err[v][i].optional = 1'b1;
         rnd_slack[v][int'(ERR_CPL_TIMEOUT)]++;
       end
@@ -932,6 +933,15 @@
     end
     rnd_possible[v].delete();
     rnd_certain[v].delete();
+
+    // Doorbells and messages from v inside the crossing toward o may be lost
+    foreach (rnd_certain[o][vector]) begin
+      if (vector != int'(RND_ERR_VEC) && vector != 33) begin
+        rnd_possible[o][vector] = (rnd_possible[o].exists(vector) ? rnd_possible[o][vector] : 0)
+            + rnd_certain[o][vector];
+        rnd_certain[o][vector] = 0;
+      end
+    end
     rnd_certain_cycle[v].delete();
     rnd_certain_need[v].delete();
     rnd_link_event(o, 1'b1);
@@ -992,8 +1002,13 @@
     env.configure(v);
     rnd_configure_side(v);
 
-    // The configuration clears the counters after the first accesses were counted
+    // The configuration clears the counters after the first accesses were counted,
+    // whose errors may still have raised the error vector
     env.drain(2000);
+    for (int k = 0; k < 8; k++)
+    if (env.sb.err_events[v][k] > rnd_err_base[v][k])
+      rnd_possible[v][int'(RND_ERR_VEC)] = (rnd_possible[v].exists(int'(RND_ERR_VEC)) ?
+          rnd_possible[v][int'(RND_ERR_VEC)] : 0) + env.sb.err_events[v][k] - rnd_err_base[v][k];
     for (int k = 0; k < 8; k++) begin
       rnd_err_base[v][k] = env.sb.err_events[v][k];
       rnd_slack[v][k] = 0;
@@ -1017,8 +1032,7 @@
     int unsigned order[6] = '{0, 1, 2, 3, 4, 5};
     order.shuffle();
     foreach (order[i]) begin
-      cycles($urandom_range(rnd_cycles / 10, rnd_cycles / 8));
-      if (!rnd_on) break;
+      cycles($urandom_range(rnd_cycles / 14, rnd_cycles / 10));
       rnd_events_on = 1'b1;
       for (int s = 0; s < 2; s++) rnd_calm(s);
       case (order[i] / 2)
@@ -1029,6 +1043,7 @@
       rnd_events_on = 1'b0;
       rnd_events_done[names[order[i]]] = 1;
     end
+    rnd_events_left = 1'b0;
   endtask
 
   // Windows above 4 GB and across it, shared vectors, coalescing, credits and the timeout
@@ -1135,7 +1150,7 @@
       cut = env.ctrl[s].tx_cut - rnd_cut_base[s];
       for (int k = 0; k < 6; k++) begin
         high = env.sb.err_events[s][int'(kinds[k])] - rnd_err_base[s][int'(kinds[k])];
-        low = high - rnd_slack[s][int'(kinds[k])];
+        low = high > rnd_slack[s][int'(kinds[k])] ? high - rnd_slack[s][int'(kinds[k])] : 0;
         if (kinds[k] == ERR_PEER_DROP) begin
           high += lost;
           low  += (lost > cut) ? lost - cut : 0;
@@ -1183,6 +1198,7 @@
     int unsigned last_taken[int unsigned];
     int unsigned bound;
     int unsigned errors;
+    int unsigned slack;
     int unsigned v;
     bit after;
     for (int s = 0; s < 2; s++) begin
@@ -1191,10 +1207,16 @@
         v = int'(env.ctrl[s].msix_log[i].vector);
         requests[v] = requests.exists(v) ? requests[v] + 1 : 1;
       end
+      // Events left open by link events and resets may add requests but need none
       errors = 0;
-      for (int k = 0; k < 8; k++)
-      errors += env.sb.err_events[s][k] - rnd_err_base[s][k] - rnd_slack[s][k];
-      rnd_event_count(s, RND_ERR_VEC, errors);
+      slack = 0;
+      for (int k = 0; k < 8; k++) begin
+        errors += env.sb.err_events[s][k] - rnd_err_base[s][k];
+        slack += rnd_slack[s][k];
+      end
+      rnd_event_count(s, RND_ERR_VEC, errors > slack ? errors - slack : 0);
+      if (slack > 0) rnd_event(s, RND_ERR_VEC, 1'b0, 0);
+      if (slack > 1) rnd_possible[s][int'(RND_ERR_VEC)] += slack - 1;
       foreach (requests[vector]) begin
         bound = (rnd_possible[s].exists(vector) ? rnd_possible[s][vector] : 0)
             + (rnd_certain[s].exists(vector) ? rnd_certain[s][vector] : 0);
@@ -1207,6 +1229,7 @@
                   ));
       end
       foreach (rnd_certain[s][vector]) begin
+        if (rnd_certain[s][vector] == 0) continue;
         after = 1'b0;
         for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
           if (int'(env.ctrl[s].msix_log[i].vector) == vector
@@ -1300,7 +1323,8 @@
     rnd_on = 1'b1;
     rnd_stop = 1'b0;
     rnd_drivers = 2;
-    if (!$test$plusargs("RANDOM_NO_EVENTS")) begin
+    rnd_events_left = !$test$plusargs("RANDOM_NO_EVENTS");
+    if (rnd_events_left) begin
       fork
         rnd_events();
       join_none
@@ -1324,8 +1348,11 @@
           env.sb.pending()
           ));
     end
+
+    // Keep the traffic going until every event has happened in it
+    while (rnd_events_left) cycles(1);
     rnd_on = 1'b0;
-    while (rnd_drivers > 0 || rnd_events_on) cycles(1);
+    while (rnd_drivers > 0) cycles(1);
     say("traffic stopped, draining");
     rnd_drain(40 * RND_TICK);
     for (int s = 0; s < 2; s++) begin
@@ -1353,6 +1380,13 @@
     cycles(10);
     rnd_print();
     foreach (rnd_events_done[name]) say($sformatf("event done: %s", name));
+    if (!$test$plusargs("RANDOM_NO_EVENTS")) begin
+      env.check(rnd_events_done.size() == 6, $sformatf("%0d of 6 link events and resets done",
+                                                       rnd_events_done.size()));
+      for (int s = 0; s < 2; s++)
+      env.check(!rnd_sent[s].exists("event skipped"), $sformatf(
+                "side %0d skipped no event for want of idle receive ports", s));
+    end
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < 4; c++)
       env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
