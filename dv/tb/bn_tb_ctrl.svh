@@ -268,7 +268,8 @@ class bn_ctrl_model #(
       first_cpl = -1;
       pick = -1;
 
-      // Only the oldest write and the oldest completion can pass, so each class stays in order
+      // Only the oldest write and the oldest completion can pass, so each class stays in order.
+      // A completion never passes an earlier write.
       foreach (rx_queue[i]) begin
         if (first_p < 0 && rx_queue[i].cls() == CLS_P) first_p = i;
         if (first_cpl < 0 && rx_queue[i].cls() == CLS_CPL) first_cpl = i;
@@ -277,7 +278,7 @@ class bn_ctrl_model #(
               CLS_P
           ) && rx_queue[first_p].bar != BAR_0) begin
         pick = first_p;
-      end else if (first_cpl >= 0 && rx_cur.cls() == CLS_NP &&
+      end else if (first_cpl >= 0 && (first_p < 0 || first_cpl < first_p) && rx_cur.cls() == CLS_NP &&
                    rx_queue[first_cpl].t_release <= $realtime && rx_ready_of(
               CLS_CPL
           )) begin
@@ -389,6 +390,12 @@ class bn_ctrl_model #(
       end
     end
 
+    // Discard a partial TLP once the link is down
+    if (link == LINK_DOWN && tx_in_tlp) begin
+      tx_in_tlp = 1'b0;
+      tx_cut++;
+    end
+
     // Return credits that are due
     for (int i = cred_pending.size() - 1; i >= 0; i--) begin
       if (cred_pending[i].due <= cycle) begin
@@ -406,7 +413,8 @@ class bn_ctrl_model #(
   endfunction
 
   function void set_link(bn_link_e state);
-    if (state == LINK_DOWN) begin
+    // Credits restart from the advertised values, also for a TLP taken as the link fell
+    if (state == LINK_DOWN || link == LINK_DOWN) begin
       foreach (cred_out[i]) begin
         cred_out[i] = 0;
         cred_returned[i] = 0;

@@ -100,6 +100,7 @@ class bn_tests #(
       "cpl_glitch": test_cpl_glitch();
       "gen_burst": test_gen_burst();
       "cpl_glitch_short": test_cpl_glitch_short();
+      "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
   endtask
@@ -2612,4 +2613,5 @@ class bn_tests #(
     end
     env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
+  `include "bn_random.svh"
 endclass
