@@ -2305,6 +2305,8 @@ class bn_tests #(
       env.completer_latency[y] = 200.0;
     end
     say($sformatf("the link reached L1 with work pending at %0d of 98 offsets", entered));
+  endtask
+
   // One-dword reads of the upper dword of each register pair, with bit 31 set
   task test_reg_upper();
     setup(1'b0);
