@@ -12,10 +12,10 @@ count=${1:-30}
 # Units, the run that should catch a fault in them, and their files
 units="rx small/sweep bn_rx.sv bn_rx_dec.sv
 xlat small/sweep bn_xlat.sv
-ord small/sweep bn_ord.sv bn_ord_clr.sv bn_ord_gray.sv bn_ord_gray_sync.sv bn_ord_hold.sv bn_ord_ido.sv bn_ord_rd_cpl.sv bn_ord_rd_np.sv bn_ord_rd_p.sv bn_ord_wr.sv bn_ord_wr_cpl.sv
+ord small/sweep bn_ord.sv bn_ord_clr.sv bn_ord_gray.sv bn_ord_gray_sync.sv bn_ord_hold.sv bn_ord_ido.sv bn_ord_rd_cpl.sv bn_ord_rd_np.sv bn_ord_rd_out.sv bn_ord_rd_p.sv bn_ord_wr.sv bn_ord_wr_cpl.sv
 credit default/credits bn_credit.sv
 npt test-npt bn_npt.sv bn_npt_cbuf.sv bn_npt_drain.sv bn_npt_ingress.sv bn_npt_tags.sv bn_npt_timer.sv
-tx small/sweep bn_tx.sv bn_tx_gen.sv bn_tx_hold.sv
+tx small/sweep bn_tx.sv bn_tx_arb.sv bn_tx_gen.sv bn_tx_hold.sv
 regs default/regs bn_regs.sv bn_regs_err.sv bn_regs_irq.sv
 pm default/power bn_pm.sv"
 
