@@ -1,23 +1,30 @@
 [tasks]
-reach
+cover
 tags
+age
 contain
 
 [options]
-mode bmc
-reach: depth 24
-reach: expect fail
-tags: depth 32
-contain: depth 32
+cover: mode cover
+cover: depth 60
+tags: mode prove
+tags: depth 4
+age: mode bmc
+age: depth 64
+contain: mode bmc
+contain: depth 64
 
 [engines]
-reach: smtbmc yices
-~reach: abc bmc3
+cover: smtbmc yices
+tags: smtbmc yices
+age: abc bmc3
+contain: abc bmc3
 
 [script]
-reach: read_slang --top bn_npt_fv -G CONTAIN=0 -G REACH=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
-tags: read_slang --top bn_npt_fv -G CONTAIN=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-contain: read_slang --top bn_npt_fv -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+cover: read_slang --top bn_npt_fv -G CONTAIN=0 -G COVER=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+tags: read_slang --top bn_npt_fv -G CONTAIN=0 -G CHECKS=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+age: read_slang --top bn_npt_fv -G CONTAIN=0 -G CHECKS=2 -U SYNTHESIS -f files.f -y rtl --libext .sv
+contain: read_slang --top bn_npt_fv -G CONTAIN=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_npt_fv
 
 [files]

@@ -7,9 +7,11 @@ module bn_npt_fv
     parameter int unsigned NUM_TAGS = 4,
     parameter int unsigned CBUF_BYTES = 128,
     parameter bit CONTAIN = 1'b0,
-    parameter bit REACH = 1'b0,
+    parameter bit COVER = 1'b0,
     parameter int unsigned FREE_BOUND = 28,
-    parameter int unsigned DRAIN_SLACK = 4
+    parameter int unsigned DRAIN_SLACK = 4,
+    // Property groups: tag ownership, return bound
+    parameter logic [1:0] CHECKS = 2'b11
 ) (
     input logic clk,
 
@@ -248,7 +250,7 @@ module bn_npt_fv
 
   // A tag is granted only from the free list and freed exactly once
   always_ff @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && CHECKS[0]) begin
       if (grant) begin
         assert (!owned_q[grant_tag]);
       end
@@ -278,8 +280,42 @@ module bn_npt_fv
   assign free_count = dut.u_tags.free_tail_q - dut.u_tags.free_head_q;
 
   always_ff @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && CHECKS[0]) begin
       assert (owned_count + free_count == (TAG_W + 1)'(NUM_TAGS));
+    end
+  end
+
+  // Induction invariants: a tag is owned exactly when its state is not free,
+  // and the free list holds every free tag once, in its valid slots
+  localparam logic [2:0] TAG_FREE = 3'd0;
+  logic [TAG_W:0] free_state_count;
+  logic [TAG_W-1:0] listed[NUM_TAGS];
+
+  always_comb begin
+    free_state_count = '0;
+    for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+      free_state_count = free_state_count +
+          (TAG_W + 1)'(dut.u_tags.state_q[tag] == TAG_FREE);
+    end
+    for (int pos = 0; pos < int'(NUM_TAGS); pos++) begin
+      listed[pos] = dut.u_tags.free_list_q[TAG_W'(dut.u_tags.free_head_q) + TAG_W'(pos)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst && CHECKS[0]) begin
+      assert (free_state_count == free_count);
+      for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+        assert (owned_q[tag] == (dut.u_tags.state_q[tag] != TAG_FREE));
+      end
+      for (int pos = 0; pos < int'(NUM_TAGS); pos++) begin
+        if ((TAG_W + 1)'(pos) < free_count) begin
+          assert (dut.u_tags.state_q[listed[pos]] == TAG_FREE);
+          for (int other = 0; other < pos; other++) begin
+            assert (listed[pos] != listed[other]);
+          end
+        end
+      end
     end
   end
 
@@ -305,7 +341,7 @@ module bn_npt_fv
     end
 
     always_ff @(posedge clk) begin
-      if (!rst && fair_q && !CONTAIN) begin
+      if (!rst && fair_q && !CONTAIN && CHECKS[1]) begin
         assert (owned_age_q[tag] <= 8'(FREE_BOUND));
       end
     end
@@ -328,8 +364,7 @@ module bn_npt_fv
     end
   end
 
-  // Reachability. The reach run expects this to fail, which shows that the
-  // other runs see a tag granted and ended by its completion within their depth.
+  // A tag ended by its completion
   logic ended_q;
 
   always_ff @(posedge clk) begin
@@ -340,9 +375,41 @@ module bn_npt_fv
     end
   end
 
+  // Deep traffic: every tag and buffer line in use at once, the free list and
+  // line pointers wrapped, a timeout, and many completions delivered
+  logic [7:0] grants_q;
+  logic [7:0] stored_q;
+  logic [7:0] delivered_q;
+  logic all_owned_q;
+  logic timeout_q;
+
   always_ff @(posedge clk) begin
-    if (REACH && !rst) begin
-      assert (!(ended_q && grant));
+    if (rst) begin
+      grants_q <= '0;
+      stored_q <= '0;
+      delivered_q <= '0;
+      all_owned_q <= 1'b0;
+      timeout_q <= 1'b0;
+    end else begin
+      if (grant && grants_q != 8'hFF) grants_q <= grants_q + 1'b1;
+      if (dut.hdr_wr_valid && stored_q != 8'hFF) stored_q <= stored_q + 1'b1;
+      if (cpl_out.valid && cpl_out.ready && cpl_out.sop && delivered_q != 8'hFF) begin
+        delivered_q <= delivered_q + 1'b1;
+      end
+      if (free_count == '0) all_owned_q <= 1'b1;
+      if (dut.u_tags.timeout_valid) timeout_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (COVER && !rst) begin
+      cover (ended_q && grant);
+      cover (all_owned_q && dut.u_tags.free_lines_q == '0);
+      cover (grants_q >= 8'(2 * NUM_TAGS + 1));
+      cover (stored_q >= 8'(2 * NUM_LINES + 1));
+      cover (timeout_q);
+      cover (grants_q >= 8'(2 * NUM_TAGS + 1) && stored_q >= 8'(2 * NUM_LINES + 1) &&
+             delivered_q >= 8'(2 * NUM_LINES + 1) && all_owned_q && timeout_q);
     end
   end
 

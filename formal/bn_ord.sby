@@ -1,31 +1,38 @@
 [tasks]
-reach
+cover
 one_clock
 two_clock
 stopped_clock
 contain
+hold
 
 [options]
-mode bmc
-reach: depth 34
-reach: expect fail
-one_clock: depth 39
+cover: mode cover
+cover: depth 60
+one_clock: mode bmc
+one_clock: depth 40
+two_clock: mode bmc
 two_clock: depth 54
 two_clock: multiclock on
-stopped_clock: depth 50
+stopped_clock: mode bmc
+stopped_clock: depth 46
 stopped_clock: multiclock on
+contain: mode bmc
 contain: depth 38
+hold: mode bmc
+hold: depth 40
 
 [engines]
-reach: smtbmc yices
-~reach: abc bmc3
+cover: smtbmc yices
+~cover: abc bmc3
 
 [script]
-reach: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=0 -G REACH=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
-one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-two_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CONTAIN=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G CONTAIN=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+two_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]

@@ -14,8 +14,12 @@ module bn_ord_fv
     parameter bit CLOCK_FAIR = 1'b1,
     parameter int unsigned CLOCK_RATIO_MAX = 3,
     parameter bit CONTAIN = 1'b0,
-    parameter bit REACH = 1'b0,
-    parameter int unsigned P_WAIT_BOUND = 8
+    parameter bit COVER = 1'b0,
+    parameter bit HOLD = 1'b0,
+    parameter int unsigned P_WAIT_BOUND = 8,
+    parameter int unsigned HOLD_BOUND = 16,
+    // Property groups: in-flight bounds, P order, NP order, Cpl order, P wait
+    parameter logic [4:0] CHECKS = 5'b11111
 ) (
     input logic wr_clk_in,
     input logic rd_clk_in,
@@ -45,10 +49,15 @@ module bn_ord_fv
     input logic [1:0] any_alloc_tag,
     input logic any_slot,
     input logic any_contain,
-    input logic any_bme
+    input logic any_bme,
+
+    // Resets after the start, hold task only
+    input logic any_wr_reset,
+    input logic any_rd_reset
 );
 
-  localparam int unsigned SERIAL_W = 8;
+  // Serial numbers wrap at the width of bn_ord's own posted count
+  localparam int unsigned SERIAL_W = $clog2(P_HDR_DEPTH) + 2;
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
 
   // Local containment bound in read clock cycles
@@ -104,8 +113,8 @@ module bn_ord_fv
     if (rd_start_q != 2'd3) rd_start_q <= rd_start_q + 1'b1;
   end
 
-  assign wr_rst = (wr_start_q != 2'd3);
-  assign rd_rst = (rd_start_q != 2'd3);
+  assign wr_rst = (wr_start_q != 2'd3) || (HOLD && any_wr_reset);
+  assign rd_rst = (rd_start_q != 2'd3) || (HOLD && any_rd_reset);
 
   // Interfaces
   bn_cfg_if #(
@@ -406,6 +415,70 @@ module bn_ord_fv
     end
   end
 
+  // Posted writes that an NP or Cpl must see gone, kept beside the queues by
+  // serial number. The counts wrap, so a need is compared with the gone count
+  // only while it lies within the posted queue of it, and a need met once stays
+  // met. Without that an entry that waits while half the serial space passes
+  // would read as not yet met.
+  localparam int unsigned GHOST_DEPTH = 4;
+  localparam int unsigned GHOST_W = $clog2(GHOST_DEPTH);
+
+  logic [SERIAL_W-1:0] p_gone_q;
+  logic [1:0] last_p_met_q;
+  logic [GHOST_DEPTH-1:0][SERIAL_W-1:0] np_need_q;
+  logic [GHOST_DEPTH-1:0] np_met_q;
+  logic [GHOST_DEPTH-1:0][SERIAL_W-1:0] cpl_need_q;
+  logic [GHOST_DEPTH-1:0] cpl_met_q;
+  logic [SERIAL_W-1:0] np_need;
+  logic np_met;
+  logic [SERIAL_W-1:0] cpl_need;
+  logic cpl_met;
+
+  function automatic logic met(input logic [SERIAL_W-1:0] need, input logic [SERIAL_W-1:0] gone);
+    logic [SERIAL_W-1:0] ahead;
+    ahead = gone - need;
+    return !ahead[SERIAL_W-1];
+  endfunction
+
+  always_comb begin
+    np_need = any_ido ? last_p_of_q[any_req] : p_written_q;
+    np_met = (any_ido && last_p_met_q[any_req]) || met(np_need, p_gone_q);
+    cpl_need = cpl_ido_q ? last_p_of_q[cpl_req_q] : p_written_q;
+    cpl_met = cpl_ro_q || (cpl_ido_q && last_p_met_q[cpl_req_q]) || met(cpl_need, p_gone_q);
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      last_p_met_q <= '1;
+      np_need_q <= '0;
+      np_met_q <= '1;
+      cpl_need_q <= '0;
+      cpl_met_q <= '1;
+    end else begin
+      for (int req = 0; req < 2; req++) begin
+        if (p_real && any_req == 1'(req)) begin
+          last_p_met_q[req] <= 1'b0;
+        end else if (met(last_p_of_q[req], p_gone_q)) begin
+          last_p_met_q[req] <= 1'b1;
+        end
+      end
+      for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
+        if (np_real && np_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
+          np_need_q[slot] <= np_need;
+          np_met_q[slot]  <= np_met;
+        end else if (met(np_need_q[slot], p_gone_q)) begin
+          np_met_q[slot] <= 1'b1;
+        end
+        if (cpl_take && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
+          cpl_need_q[slot] <= cpl_need;
+          cpl_met_q[slot]  <= cpl_met;
+        end else if (met(cpl_need_q[slot], p_gone_q)) begin
+          cpl_met_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Read side: credits, configuration and bn_tx
   always_comb begin
     rd_cred = '0;
@@ -432,18 +505,22 @@ module bn_ord_fv
 
   assign rd_contain = contain_q;
 
-  // Fairness under containment: refused reads, internal slots and posted
-  // handoffs to bn_regs are always accepted
-  assign p_out.ready = any_p_ready || rd_contain;
-  assign np_out.ready = any_np_ready || rd_contain;
-  assign cpl_out.ready = any_cpl_ready || rd_contain;
-  assign alloc.ready = any_alloc_ready || (rd_contain && alloc.refuse);
+  // Fairness: under containment refused reads, internal slots and posted
+  // handoffs to bn_regs are always accepted, and in the hold task every output
+  // is taken from a reset request until both halves run again
+  logic hold_fair;
+  logic rd_fair;
+
+  assign rd_fair = rd_contain || hold_fair;
+  assign p_out.ready = any_p_ready || rd_fair;
+  assign np_out.ready = any_np_ready || rd_fair;
+  assign cpl_out.ready = any_cpl_ready || rd_fair;
+  assign alloc.ready = any_alloc_ready || (rd_contain && alloc.refuse) || hold_fair;
   assign alloc.tag = TAG_IDX_W'(any_alloc_tag);
-  assign int_rd_slot.avail = any_slot || rd_contain;
+  assign int_rd_slot.avail = any_slot || rd_fair;
 
   // P handed to bn_tx but not yet sent
   logic [SERIAL_W-1:0] tx_held_q;
-  logic [SERIAL_W-1:0] p_gone_q;
   logic [SERIAL_W-1:0] p_out_count_q;
   logic [SERIAL_W-1:0] np_out_count_q;
   logic [SERIAL_W-1:0] cpl_out_count_q;
@@ -456,7 +533,7 @@ module bn_ord_fv
   assign np_out_take = np_out.valid && np_out.ready;
   assign np_refused = alloc.valid && alloc.ready && alloc.refuse;
   assign cpl_out_take = cpl_out.valid && cpl_out.ready && cpl_out.sop;
-  assign egr.p_sent = !rd_rst && (any_p_sent || rd_contain) && tx_held_q != '0;
+  assign egr.p_sent = !rd_rst && (any_p_sent || rd_fair) && tx_held_q != '0;
   assign egr.take = 1'b0;
   assign egr.take_class = CLS_P;
   assign egr.take_data = '0;
@@ -478,45 +555,70 @@ module bn_ord_fv
     end
   end
 
+  // The ordering checks run from one reset of both halves, so not in the hold
+  // task. A stopped write clock keeps the write half and its ghost counts in
+  // their start values.
+  logic check;
+
+  assign check = !HOLD && !rd_rst && !wr_rst;
+
+  // A read half never runs before the write half has left its first reset
+  always_ff @(posedge rd_clk) begin
+    if (!HOLD && rd_start_q != 2'd0 && wr_start_q != 2'd3) begin
+      assert (!dut.rd_run);
+    end
+  end
+
+  // Posted writes in flight stay within the header queue, so the serial
+  // compares below never meet a wrapped count
+  always_ff @(posedge rd_clk) begin
+    if (check && CHECKS[0]) begin
+      assert (p_written_q - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+      assert (p_out_count_q - p_gone_q == tx_held_q);
+    end
+    if (check && CHECKS[0] && !CONTAIN) begin
+      assert (np_written_q - np_out_count_q <= SERIAL_W'(NP_DEPTH + 1));
+      assert (cpl_written_q - cpl_out_count_q <= SERIAL_W'(CPL_HDR_DEPTH + 1));
+    end
+  end
+
   // Posted writes leave once each and in order
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst && p_out_take) begin
+    if (check && CHECKS[1] && p_out_take) begin
       assert (p_out.meta.reg_data[SERIAL_W-1:0] == p_out_count_q);
-      assert (p_out_count_q < p_written_q);
+      assert (p_out_count_q != p_written_q);
     end
-    if (!rd_rst && !CONTAIN) begin
+    if (check && CHECKS[1] && !CONTAIN) begin
       assert (!rd_drop);
     end
   end
 
   // An NP leaves once, in order, and only after the P it must follow were sent
+  logic [GHOST_W-1:0] np_slot;
+  logic [GHOST_W-1:0] cpl_slot;
+
+  assign np_slot  = np_out_count_q[GHOST_W-1:0];
+  assign cpl_slot = cpl_out_count_q[GHOST_W-1:0];
+
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst && np_out_take && !rd_contain) begin
+    if (check && CHECKS[2] && np_out_take && !rd_contain) begin
       assert (np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_out_count_q);
-      if (hdr_ido(np_out.hdr)) begin
-        assert (p_gone_q >= np_out.meta.reg_data[2*SERIAL_W-1:SERIAL_W]);
-      end else begin
-        assert (p_gone_q >= np_out.meta.reg_data[SERIAL_W-1:0]);
-      end
+      assert (np_out_count_q != np_written_q);
+      assert (np_met_q[np_slot] || met(np_need_q[np_slot], p_gone_q));
     end
   end
 
   // A Cpl leaves once, in order, and waits for earlier P unless RO allows
   always_ff @(posedge rd_clk) begin
-    if (!rd_rst && cpl_out_take && !rd_contain) begin
+    if (check && CHECKS[3] && cpl_out_take && !rd_contain) begin
       assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_out_count_q);
-      if (!hdr_ro(cpl_out.hdr)) begin
-        if (hdr_ido(cpl_out.hdr)) begin
-          assert (p_gone_q >= cpl_out.meta.reg_data[2*SERIAL_W-1:SERIAL_W]);
-        end else begin
-          assert (p_gone_q >= cpl_out.meta.reg_data[SERIAL_W-1:0]);
-        end
-      end
+      assert (cpl_out_count_q != cpl_written_q);
+      assert (cpl_met_q[cpl_slot] || met(cpl_need_q[cpl_slot], p_gone_q));
     end
   end
 
   // A posted write with a free output never waits, whatever the NP queue does
-  logic [7:0] p_wait_q;
+  logic [3:0] p_wait_q;
 
   always_ff @(posedge rd_clk) begin
     if (rd_rst) begin
@@ -524,14 +626,14 @@ module bn_ord_fv
     end else if (p_out_take || rd_drop || !p_out.ready || p_out.valid) begin
       p_wait_q <= '0;
     end else if (p_out_count_q != p_written_q && p_headers_q == p_admitted_q &&
-                 beats_owed_q == '0) begin
+                 beats_owed_q == '0 && p_wait_q != 4'hF) begin
       p_wait_q <= p_wait_q + 1'b1;
     end
   end
 
   always_ff @(posedge rd_clk) begin
-    if (ONE_CLOCK && !CONTAIN && !rd_rst) begin
-      assert (p_wait_q <= 8'(P_WAIT_BOUND));
+    if (ONE_CLOCK && !CONTAIN && check && CHECKS[4]) begin
+      assert (p_wait_q <= 4'(P_WAIT_BOUND));
     end
   end
 
@@ -547,16 +649,88 @@ module bn_ord_fv
   end
 
   always_ff @(posedge rd_clk) begin
-    if (CONTAIN && ONE_CLOCK && !rd_rst && drain_q > 8'(DRAIN_BOUND)) begin
+    if (CONTAIN && ONE_CLOCK && check && drain_q > 8'(DRAIN_BOUND)) begin
       assert (!rd_queued);
     end
   end
 
-  // Reachability. The reach run expects this to fail, which shows that the
-  // other runs see traffic of every class within their depth.
+  // Held reset: after a reset request of either half the read half stops at
+  // a TLP boundary within HOLD_BOUND of its cycles, its outputs being taken.
+  // A read half that runs again while the write half is stopped must stop
+  // once more. The length of the handshake that follows is proved on the two
+  // bn_ord_hold halves alone.
+  logic handshake;
+  logic rd_stopped_q;
+  logic [5:0] reach_rd_q;
+
+  assign handshake = HOLD && (wr_rst || rd_rst || !dut.wr_run || !dut.rd_run);
+  assign hold_fair = handshake;
+
   always_ff @(posedge rd_clk) begin
-    if (REACH && !rd_rst) begin
-      assert (!(p_out_count_q >= 8'd2 && np_out_count_q != '0 && cpl_out_count_q != '0));
+    if (!handshake || (dut.rd_run && dut.wr_state == 2'b01)) begin
+      rd_stopped_q <= 1'b0;
+    end else if (!dut.rd_run) begin
+      rd_stopped_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!handshake || rd_stopped_q || !dut.rd_run) begin
+      reach_rd_q <= '0;
+    end else if (reach_rd_q != 6'h3F) begin
+      reach_rd_q <= reach_rd_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (HOLD && rd_start_q == 2'd3) begin
+      assert (reach_rd_q <= 6'(HOLD_BOUND));
+    end
+  end
+
+  // Deep traffic: every header queue fills, every pointer and sequence number
+  // wraps, and each class leaves several times
+  if (COVER) begin : g_cover
+    logic p_full_q;
+    logic np_full_q;
+    logic cpl_full_q;
+    logic [7:0] p_gone_total_q;
+    logic [7:0] np_total_q;
+    logic [7:0] cpl_total_q;
+
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        p_full_q   <= 1'b0;
+        np_full_q  <= 1'b0;
+        cpl_full_q <= 1'b0;
+      end else begin
+        if (int'(dut.u_wr.p_hdr_used_q) == int'(P_HDR_DEPTH)) p_full_q <= 1'b1;
+        if (int'(dut.u_wr.np_used_q) == int'(NP_DEPTH)) np_full_q <= 1'b1;
+        if (int'(dut.u_wr_cpl.hdr_used_q) == int'(CPL_HDR_DEPTH)) cpl_full_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge rd_clk) begin
+      if (rd_rst) begin
+        p_gone_total_q <= '0;
+        np_total_q <= '0;
+        cpl_total_q <= '0;
+      end else begin
+        p_gone_total_q <= p_gone_total_q + 8'(egr.p_sent) + 8'(rd_drop);
+        np_total_q <= np_total_q + 8'(np_out_take || np_refused);
+        cpl_total_q <= cpl_total_q + 8'(cpl_out_take);
+      end
+    end
+
+    always_ff @(posedge rd_clk) begin
+      if (!rd_rst) begin
+        cover (p_gone_total_q >= 8'd2 && np_total_q != '0 && cpl_total_q != '0);
+        cover (p_full_q && np_full_q && cpl_full_q);
+        cover (p_gone_total_q >= 8'd17);
+        cover (np_total_q >= 8'd5 && cpl_total_q >= 8'd5);
+        cover (p_gone_total_q >= 8'd17 && np_total_q >= 8'd5 && cpl_total_q >= 8'd5 &&
+               p_full_q && np_full_q && cpl_full_q);
+      end
     end
   end
 

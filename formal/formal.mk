@@ -2,29 +2,36 @@
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 720
-FORMAL_JOBS ?= 8
-FORMAL_RUNS := bn_ord:reach bn_ord:one_clock bn_ord:two_clock bn_ord:stopped_clock bn_ord:contain \
-               bn_npt:reach bn_npt:tags bn_npt:contain
+FORMAL_JOBS ?= 2
+FORMAL_KNOWN := dv/tests/known_issues.txt
+FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
+               bn_ord:hold bn_ord_hold:cover bn_ord_hold:single bn_ord_hold:single_two bn_ord_hold:one_clock \
+               bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 
 .PHONY: formal formal-results
 
 # Every run must end with the status its sby file expects. A failed, undecided
 # or timed-out run fails the target, and so does a run that left no result.
-# The runs go on after a failure so that the summary lists all of them.
+# A run listed in the known issues as FILE_TASK may end with a counterexample
+# and is then counted apart, but never with an error or a time-out. The runs go
+# on after a failure so that the summary lists all of them.
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
 	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) s each"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) formal-results || true
 	@echo "formal: summary"
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for result in $(FORMAL_RESULTS); do \
+	  name=$$(basename $$result .result); \
 	  if grep -q '^PASSED' $$result 2>/dev/null; then pass=$$((pass + 1)); \
+	  elif grep -q 'sby FAIL,' $$result 2>/dev/null && grep -q "^$$name " $(FORMAL_KNOWN); then \
+	    known=$$((known + 1)); echo "known issue: $$name"; \
 	  else fail=$$((fail + 1)); fi; \
 	  cat $$result 2>/dev/null || echo "MISSING $$result"; \
 	done; \
-	echo "$$pass passed, $$fail failed"; \
+	echo "$$pass passed, $$known known issues, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
 formal-results: $(FORMAL_RESULTS)

@@ -20,7 +20,7 @@ rc=$?
 secs=$(( $(date +%s) - start ))
 
 # Grade the run. sby ends with DONE and rc 0 only when the status matches the
-# one the task expects, so a reach task passes by finding its trace.
+# one the task expects, so a cover task passes once it reaches every cover.
 config=$out/$name/config.sby
 mode=$(grep -o 'mode [a-z]*' "$config" 2>/dev/null | head -1 | cut -d' ' -f2)
 depth=$(grep -o 'depth [0-9]*' "$config" 2>/dev/null | head -1 | cut -d' ' -f2)
@@ -33,7 +33,13 @@ elif [ $rc -eq 0 ] && [ -n "$status" ]; then
 else
   verdict=FAILED
 fi
-line="$verdict $file $task: $mode depth ${depth:-none}, $engine, sby ${status:-none}, $secs s"
+if [ "$mode" = prove ]; then
+  reach="induction length ${depth:-none}"
+  [ -z "$depth" ] && reach="unbounded"
+else
+  reach="depth ${depth:-none}"
+fi
+line="$verdict $file $task: $mode $reach, $engine, sby ${status:-none}, $secs s"
 echo "$line" > "$result"
 echo "formal: $line"
 

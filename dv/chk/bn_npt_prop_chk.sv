@@ -20,6 +20,9 @@ module bn_npt_prop_chk #(
     input logic             release_push,
     input logic [TAG_W-1:0] release_tag,
     input logic [  TAG_W:0] free_count,
+    input logic [  TAG_W:0] free_head,
+    input logic [TAG_W-1:0] free_list [NUM_TAGS],
+    input logic [      2:0] tag_state [NUM_TAGS],
     input logic             out_valid,
     input logic             out_ready,
     input logic             cpl_held
@@ -62,6 +65,39 @@ module bn_npt_prop_chk #(
   a_tags_conserved :
   assert property (@(posedge clk) disable iff (rst)
       owned_count + free_count == (TAG_W + 1)'(NUM_TAGS));
+
+  // A tag is owned exactly when its state is not free, and the free list holds
+  // each free tag once
+  localparam logic [2:0] TAG_FREE = 3'd0;
+  logic [NUM_TAGS-1:0] state_owned;
+  logic [NUM_TAGS-1:0] listed_free;
+  logic listed_once;
+  logic [TAG_W-1:0] listed[NUM_TAGS];
+
+  always_comb begin
+    listed_once = 1'b1;
+    for (int pos = 0; pos < int'(NUM_TAGS); pos++) begin
+      listed[pos] = free_list[TAG_W'(free_head) + TAG_W'(pos)];
+    end
+    for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+      state_owned[tag] = (tag_state[tag] != TAG_FREE);
+    end
+    for (int pos = 0; pos < int'(NUM_TAGS); pos++) begin
+      listed_free[pos] = ((TAG_W + 1)'(pos) >= free_count) || (tag_state[listed[pos]] == TAG_FREE);
+      for (int other = 0; other < pos; other++) begin
+        if ((TAG_W + 1)'(pos) < free_count && listed[pos] == listed[other]) listed_once = 1'b0;
+      end
+    end
+  end
+
+  a_owned_not_free :
+  assert property (@(posedge clk) disable iff (rst) state_owned == owned_q);
+
+  a_free_list_free :
+  assert property (@(posedge clk) disable iff (rst) &listed_free);
+
+  a_free_list_once :
+  assert property (@(posedge clk) disable iff (rst) listed_once);
 
   // An owned tag returns within two timeout intervals of an unstalled output
   logic [NUM_TAGS-1:0][7:0] owned_ticks_q;
@@ -122,6 +158,9 @@ bind bn_npt bn_npt_prop_chk #(
     .release_push  (u_tags.release_valid),
     .release_tag   (u_tags.release_tag),
     .free_count    (u_tags.free_tail_q - u_tags.free_head_q),
+    .free_head     (u_tags.free_head_q),
+    .free_list     (u_tags.free_list_q),
+    .tag_state     (u_tags.state_q),
     .out_valid     (cpl_out.valid),
     .out_ready     (cpl_out.ready),
     .cpl_held      (cpl_held)

@@ -4,7 +4,8 @@ module bn_ord_prop_chk
   import bn_pkg::*;
 #(
     parameter int unsigned P_WAIT_BOUND = 3,
-    parameter int unsigned DRAIN_BOUND  = 256
+    parameter int unsigned DRAIN_BOUND  = 256,
+    parameter int unsigned HOLD_BOUND   = 16
 ) (
     // Write half
     input logic                  wr_clk,
@@ -37,7 +38,13 @@ module bn_ord_prop_chk
     input logic             cpl_valid,
     input logic             cpl_ready,
     input logic             cpl_sop,
-    input logic             cpl_skip
+    input logic             cpl_skip,
+    input logic             np_valid,
+    input logic             np_ready,
+    input logic             alloc_valid,
+    input logic             alloc_ready,
+    input logic             p_unsent,
+    input logic             wr_stopped
 );
 
   // Every check restarts from empty queues after a reset or a held reset
@@ -191,6 +198,64 @@ module bn_ord_prop_chk
         queued_parts[0]
     );
 
+  // The held reset handshake ends within HOLD_BOUND cycles of each clock after
+  // the later of the reset release and the read half's stop at a TLP boundary
+  logic handshake;
+  logic rd_stopped_q;
+  logic hold_counting;
+  int unsigned hold_wr_cycles;
+  int unsigned hold_rd_cycles;
+
+  assign handshake = wr_rst || rd_rst || !wr_run || !rd_run;
+  assign hold_counting = handshake && !wr_rst && !rd_rst && (rd_stopped_q || !rd_run);
+
+  always @(posedge rd_clk) begin
+    if (!handshake || (rd_run && wr_stopped)) begin
+      rd_stopped_q <= 1'b0;
+    end else if (!rd_run) begin
+      rd_stopped_q <= 1'b1;
+    end
+  end
+
+  always @(posedge wr_clk) begin
+    if (!hold_counting) begin
+      hold_wr_cycles <= 0;
+    end else if (hold_wr_cycles <= HOLD_BOUND) begin
+      hold_wr_cycles <= hold_wr_cycles + 1;
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!hold_counting) begin
+      hold_rd_cycles <= 0;
+    end else if (hold_rd_cycles <= HOLD_BOUND) begin
+      hold_rd_cycles <= hold_rd_cycles + 1;
+    end
+  end
+
+  a_hold_bound :
+  assert property (@(posedge rd_clk)
+      !(hold_wr_cycles > HOLD_BOUND && hold_rd_cycles > HOLD_BOUND));
+
+  // After a reset request the read half stops within HOLD_BOUND of its cycles
+  // in which every output it has started is taken
+  int unsigned stop_cycles;
+  logic rd_fair;
+
+  assign rd_fair = p_ready && cpl_ready && (np_ready || !np_valid) &&
+      (alloc_ready || !alloc_valid) && (p_sent || !p_unsent);
+
+  always @(posedge rd_clk) begin
+    if (!handshake || rd_stopped_q || !rd_run) begin
+      stop_cycles <= 0;
+    end else if (rd_fair && stop_cycles <= HOLD_BOUND) begin
+      stop_cycles <= stop_cycles + 1;
+    end
+  end
+
+  a_hold_stop :
+  assert property (@(posedge rd_clk) stop_cycles <= HOLD_BOUND);
+
 endmodule
 
 bind bn_ord bn_ord_prop_chk #(
@@ -226,5 +291,11 @@ bind bn_ord bn_ord_prop_chk #(
     .cpl_valid(cpl_out.valid),
     .cpl_ready(cpl_out.ready),
     .cpl_sop(cpl_out.sop),
-    .cpl_skip(u_rd_cpl.skip)
+    .cpl_skip(u_rd_cpl.skip),
+    .np_valid(np_out.valid),
+    .np_ready(np_out.ready),
+    .alloc_valid(alloc.valid),
+    .alloc_ready(alloc.ready),
+    .p_unsent(u_rd_p.unsent_q != '0),
+    .wr_stopped(wr_state == 2'b01)
 );
