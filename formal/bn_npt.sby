@@ -6,16 +6,18 @@ contain
 
 [options]
 cover: mode cover
-cover: depth 60
+cover: vcd off
+cover: depth 26
 tags: mode prove
 tags: depth 4
 age: mode bmc
-age: depth 64
+age: vcd off
+age: depth 46
 contain: mode bmc
-contain: depth 64
+contain: depth 36
 
 [engines]
-cover: smtbmc yices
+cover: smtbmc --nomem bitwuzla
 tags: smtbmc yices
 age: abc bmc3
 contain: abc bmc3

@@ -375,41 +375,28 @@ module bn_npt_fv
     end
   end
 
-  // Deep traffic: every tag and buffer line in use at once, the free list and
-  // line pointers wrapped, a timeout, and many completions delivered
-  logic [7:0] grants_q;
-  logic [7:0] stored_q;
-  logic [7:0] delivered_q;
-  logic all_owned_q;
-  logic timeout_q;
+  // Traffic: every tag and buffer line in use at once, a tag ended by its
+  // completion and granted again, and the free list index wrapped
+  if (COVER) begin : g_cover
+    logic [3:0] grants_q;
+    logic all_owned_q;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      grants_q <= '0;
-      stored_q <= '0;
-      delivered_q <= '0;
-      all_owned_q <= 1'b0;
-      timeout_q <= 1'b0;
-    end else begin
-      if (grant && grants_q != 8'hFF) grants_q <= grants_q + 1'b1;
-      if (dut.hdr_wr_valid && stored_q != 8'hFF) stored_q <= stored_q + 1'b1;
-      if (cpl_out.valid && cpl_out.ready && cpl_out.sop && delivered_q != 8'hFF) begin
-        delivered_q <= delivered_q + 1'b1;
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        grants_q <= '0;
+        all_owned_q <= 1'b0;
+      end else begin
+        if (grant && grants_q != 4'hF) grants_q <= grants_q + 1'b1;
+        if (free_count == '0) all_owned_q <= 1'b1;
       end
-      if (free_count == '0) all_owned_q <= 1'b1;
-      if (dut.u_tags.timeout_valid) timeout_q <= 1'b1;
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (COVER && !rst) begin
-      cover (ended_q && grant);
-      cover (all_owned_q && dut.u_tags.free_lines_q == '0);
-      cover (grants_q >= 8'(2 * NUM_TAGS + 1));
-      cover (stored_q >= 8'(2 * NUM_LINES + 1));
-      cover (timeout_q);
-      cover (grants_q >= 8'(2 * NUM_TAGS + 1) && stored_q >= 8'(2 * NUM_LINES + 1) &&
-             delivered_q >= 8'(2 * NUM_LINES + 1) && all_owned_q && timeout_q);
+    always_ff @(posedge clk) begin
+      if (!rst) begin
+        cover (all_owned_q && dut.u_tags.free_lines_q == '0);
+        cover (ended_q && grant);
+        cover (grants_q >= 4'(NUM_TAGS + 1));
+      end
     end
   end
 

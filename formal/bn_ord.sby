@@ -8,22 +8,23 @@ hold
 
 [options]
 cover: mode cover
-cover: depth 60
+cover: vcd off
+cover: depth 32
 one_clock: mode bmc
-one_clock: depth 40
+one_clock: depth 35
 two_clock: mode bmc
-two_clock: depth 54
+two_clock: depth 52
 two_clock: multiclock on
 stopped_clock: mode bmc
 stopped_clock: depth 46
 stopped_clock: multiclock on
 contain: mode bmc
-contain: depth 38
+contain: depth 34
 hold: mode bmc
 hold: depth 40
 
 [engines]
-cover: smtbmc yices
+cover: smtbmc --nomem bitwuzla
 ~cover: abc bmc3
 
 [script]

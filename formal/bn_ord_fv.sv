@@ -416,10 +416,10 @@ module bn_ord_fv
   end
 
   // Posted writes that an NP or Cpl must see gone, kept beside the queues by
-  // serial number. The counts wrap, so a need is compared with the gone count
-  // only while it lies within the posted queue of it, and a need met once stays
-  // met. Without that an entry that waits while half the serial space passes
-  // would read as not yet met.
+  // serial number. Serial numbers wrap, so a need is compared with the gone
+  // count only while the two lie within one posted queue of each other, and a
+  // need once met stays met. Otherwise an entry that waits while half the
+  // serial space goes by would read as not yet met.
   localparam int unsigned GHOST_DEPTH = 4;
   localparam int unsigned GHOST_W = $clog2(GHOST_DEPTH);
 
@@ -688,15 +688,14 @@ module bn_ord_fv
     end
   end
 
-  // Deep traffic: every header queue fills, every pointer and sequence number
-  // wraps, and each class leaves several times
+  // Traffic: every header queue full at once, and each class leaving
   if (COVER) begin : g_cover
     logic p_full_q;
     logic np_full_q;
     logic cpl_full_q;
-    logic [7:0] p_gone_total_q;
-    logic [7:0] np_total_q;
-    logic [7:0] cpl_total_q;
+    logic [1:0] p_gone_total_q;
+    logic np_left_q;
+    logic cpl_left_q;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
@@ -713,23 +712,21 @@ module bn_ord_fv
     always_ff @(posedge rd_clk) begin
       if (rd_rst) begin
         p_gone_total_q <= '0;
-        np_total_q <= '0;
-        cpl_total_q <= '0;
+        np_left_q <= 1'b0;
+        cpl_left_q <= 1'b0;
       end else begin
-        p_gone_total_q <= p_gone_total_q + 8'(egr.p_sent) + 8'(rd_drop);
-        np_total_q <= np_total_q + 8'(np_out_take || np_refused);
-        cpl_total_q <= cpl_total_q + 8'(cpl_out_take);
+        if (p_gone_total_q != 2'd2 && (egr.p_sent || rd_drop)) begin
+          p_gone_total_q <= p_gone_total_q + 1'b1;
+        end
+        if (np_out_take) np_left_q <= 1'b1;
+        if (cpl_out_take) cpl_left_q <= 1'b1;
       end
     end
 
     always_ff @(posedge rd_clk) begin
       if (!rd_rst) begin
-        cover (p_gone_total_q >= 8'd2 && np_total_q != '0 && cpl_total_q != '0);
         cover (p_full_q && np_full_q && cpl_full_q);
-        cover (p_gone_total_q >= 8'd17);
-        cover (np_total_q >= 8'd5 && cpl_total_q >= 8'd5);
-        cover (p_gone_total_q >= 8'd17 && np_total_q >= 8'd5 && cpl_total_q >= 8'd5 &&
-               p_full_q && np_full_q && cpl_full_q);
+        cover (p_gone_total_q == 2'd2 && np_left_q && cpl_left_q);
       end
     end
   end

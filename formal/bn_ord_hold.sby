@@ -6,6 +6,7 @@ one_clock
 
 [options]
 cover: mode cover
+cover: vcd off
 cover: depth 60
 single: mode prove
 single_two: mode bmc
