@@ -5,11 +5,6 @@ set clk_period 2220
 create_clock -name clk_a -period $clk_period [get_ports a_clk]
 create_clock -name clk_b -period $clk_period [get_ports b_clk]
 
-# The two clocks come from separate controllers with no fixed phase. Every signal between the
-# domains passes a bn_sync synchronizer, a Gray-coded count or a dual-clock array whose read is
-# held off by such a count, so no path between them is timed.
-set_clock_groups -asynchronous -group [get_clocks clk_a] -group [get_clocks clk_b]
-
 # Port budgets, as a fraction of the period
 set input_max [expr {0.25 * $clk_period}]
 set input_min [expr {0.05 * $clk_period}]
@@ -21,7 +16,8 @@ foreach side {a b} {
   set inputs {}
   set outputs {}
   foreach port [all_inputs -no_clocks] {
-    if {[string match "${side}_*" [get_full_name $port]]} {
+    set name [get_full_name $port]
+    if {[string match "${side}_*" $name] && $name ne "${side}_rst_n"} {
       lappend inputs $port
     }
   }
@@ -35,3 +31,54 @@ foreach side {a b} {
   set_output_delay -clock clk_$side -max $output_max $outputs
   set_output_delay -clock clk_$side -min $output_min $outputs
 }
+
+# Reset inputs
+# The resets have no fixed phase to either clock and reach only the reset synchronizers,
+# which assert at once and release on their own clock, so no path from them is timed.
+set_false_path -from [get_ports {a_rst_n b_rst_n}]
+
+# Collect the crossing registers of one capture clock, and stop if a name no longer matches
+proc bn_crossing_cells {patterns} {
+  set cells {}
+  foreach pattern $patterns {
+    set matched [get_cells -quiet $pattern]
+    if {[llength $matched] == 0} {
+      error "constraints: no register matches $pattern"
+    }
+    set cells [concat $cells $matched]
+  }
+  return $cells
+}
+
+# Receivers on side A: the peer's state and configuration, the released and sent counts
+# of the A-to-B queues, and the published counts and array reads of the B-to-A queues
+set crossing_a [bn_crossing_cells {
+  u_sync_to_a.* u_sync_cfg_to_a.*
+  u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
+  u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
+  u_ord_ba.*_array.rdata*
+}]
+
+# Receivers on side B, the mirror image
+set crossing_b [bn_crossing_cells {
+  u_sync_to_b.* u_sync_cfg_to_b.*
+  u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
+  u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
+  u_ord_ab.*_array.rdata*
+}]
+
+# Clock domain crossings
+# The clocks come from separate controllers with no fixed phase. Every path between them
+# ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
+# configuration bit) or at the read register of a dual-clock array. These paths are held
+# to one period of data path delay, without clock latency. A Gray count then changes at
+# its receiver one bit at a time, and array data have settled before the published count
+# that releases their read has passed the receiver's two synchronizer stages. The lists
+# hold every synchronizer stage, but only the first one has a path from the other clock.
+set_max_delay -ignore_clock_latency -from [get_clocks clk_b] -to $crossing_a $clk_period
+set_max_delay -ignore_clock_latency -from [get_clocks clk_a] -to $crossing_b $clk_period
+
+# Skip hold on the same paths
+# The two clock trees are unrelated, so a hold check between them has no meaning.
+set_false_path -hold -from [get_clocks clk_b] -to $crossing_a
+set_false_path -hold -from [get_clocks clk_a] -to $crossing_b
