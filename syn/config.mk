@@ -8,10 +8,12 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources and constraints
 export VERILOG_FILES ?= $(addprefix $(BN_ROOT)/,$(shell sed 's/\#.*//' $(BN_ROOT)/rtl/bn_top.f))
-export SDC_FILE ?= $(BN_ROOT)/syn/constraints.sdc
+export SDC_FILE ?= $(BN_ROOT)/syn/$(if $(filter bn_top,$(DESIGN_NAME)),constraints.sdc,unit.sdc)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
+# A unit synthesized alone keeps its interface ports, flattened into plain ports
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
