@@ -1,16 +1,20 @@
 # Synthesis and layout targets
 
-SYN_WORK = $(abspath $(BUILD))/syn
-SYN_REPORTS = $(SYN_WORK)/reports/asap7/bn_top/base
+SYN_WORK ?= $(abspath $(BUILD))/syn
+SYN_DESIGN ?= bn_top
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(SYN_DESIGN)/base
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_DESIGN)/base
+SYN_LOGS = $(SYN_WORK)/logs/asap7/$(SYN_DESIGN)/base
 ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_DESIGN) \
+  $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
   $(if $(TOP_PARAMS),VERILOG_TOP_PARAMS="$(TOP_PARAMS)")
 
 # Synthesize the full design and time the netlist at the slow corner
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@echo "synth: yosys on bn_top, log in $(SYN_WORK)/synth.log"
+	@echo "synth: yosys on $(SYN_DESIGN), log in $(SYN_WORK)/synth.log"
 	$(ORFS) synth > $(SYN_WORK)/synth.log 2>&1 || { tail -40 $(SYN_WORK)/synth.log; exit 1; }
 	@grep -E "Chip area|cells$$" $(SYN_REPORTS)/synth_stat.txt
 	@echo "synth: slow-corner timing, report in $(SYN_WORK)/synth_timing.log"
@@ -18,12 +22,83 @@ synth:
 	  > $(SYN_WORK)/synth_timing.log 2>&1 || { tail -40 $(SYN_WORK)/synth_timing.log; exit 1; }
 	@grep -E "^synth:|^worst slack|slack \(|^Startpoint|^Endpoint|VIOLATED" $(SYN_WORK)/synth_timing.log
 
-# Run the whole layout flow at both corners
+# Run the whole layout flow at both corners, then check the result
 # This stays outside CI and takes hours. TOP_PARAMS (for example "DATA_W 128 NUM_TAGS 8")
 # builds a reduced size from the same config and constraints.
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@echo "pnr: OpenROAD flow on bn_top, log in $(SYN_WORK)/pnr.log"
+	@echo "pnr: OpenROAD flow on $(SYN_DESIGN), log in $(SYN_WORK)/pnr.log"
 	$(ORFS) finish > $(SYN_WORK)/pnr.log 2>&1 || { tail -40 $(SYN_WORK)/pnr.log; exit 1; }
-	@grep -E -A3 "report_(tns|wns|worst_slack)" $(SYN_REPORTS)/6_finish.rpt
+	@$(MAKE) --no-print-directory pnr-check
+
+# Read the routed layout's reports and time it at each corner
+pnr-check:
+	@test -d "$(FLOW_HOME)" || { echo "pnr-check: FLOW_HOME is not set"; exit 1; }
+	@echo "pnr-check: reports of $(SYN_DESIGN) in $(SYN_WORK), log in $(SYN_WORK)/pnr_check.log"
+	@$(ORFS) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check \
+	  > $(SYN_WORK)/pnr_check.log 2>&1 || true
+	@grep -E "^pnr_check:|^(Startpoint|Endpoint)|VIOLATED" $(SYN_WORK)/pnr_check.log \
+	  || { tail -20 $(SYN_WORK)/pnr_check.log; echo "pnr-check: no result"; exit 1; }
+	@grep -q "^pnr_check: passed" $(SYN_WORK)/pnr_check.log
+
+# Gate-level runs of the reduced top, outside CI
+# Point SYN_WORK at a synthesis or layout run of GL_TOP_PARAMS. GL_NETLIST can name the
+# routed netlist (6_final.v) instead of the synthesized one.
+GL_TOP_PARAMS ?= DATA_W 128 NUM_TAGS 8 NUM_SEGS 4 NUM_RIDS 8 CBUF_BYTES 8192 P_HDR_DEPTH 4 \
+  NP_DEPTH 4 CPL_HDR_DEPTH 4 P_DATA_BEATS 32 CPL_DATA_BEATS 32 CPL_TIMEOUT_RESET 64
+GL_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
+GL_BUILD = $(abspath $(BUILD))/gl
+GL_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_MODELS = $(wildcard dv/gl/fakeram7_*.v)
+GL_TB_NAMES := DATA_W NUM_TAGS NUM_SEGS NUM_RIDS CPL_TIMEOUT_RESET
+GL_RUN ?= posted:11:posted
+gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
+  [ "$$1" = $(1) ] && echo $$2; shift 2; done)
+GL_TB_PARAMS = $(foreach name,$(GL_TB_NAMES),-G$(name)=$(call gl_value,$(name)))
+
+.PHONY: gl-netlist gl-test gl-xcheck
+
+# Check the netlist and cell models, and give the netlist the testbench's parameters
+gl-netlist:
+	@test -d "$(FLOW_HOME)" || { echo "gl: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GL_MODELS)" || { echo "gl: no fakeram7 models in dv/gl"; exit 1; }
+	@for file in $(GL_CELLS)/empty.v $(GL_MODELS); do \
+	  test -f $$file || { echo "gl: missing $$file"; exit 1; }; done
+	@ls $(GL_CELLS)/*RVT*.v > /dev/null || { echo "gl: no RVT cell models in $(GL_CELLS)"; exit 1; }
+	@test -f $(GL_NETLIST) || { echo "gl: missing $(GL_NETLIST)"; exit 1; }
+	@width=$(call gl_value,DATA_W); grep -Eq "input +\[$$((width - 1)):0\] +a_rx_data;" $(GL_NETLIST) \
+	  || { echo "gl: $(GL_NETLIST) is not a DATA_W $$width netlist"; exit 1; }
+	@mkdir -p $(GL_BUILD)
+	@dv/gl/prepare_netlist.sh $(GL_NETLIST) $(GL_BUILD)/bn_top_netlist.v \
+	  $(foreach name,$(GL_TB_NAMES),$(name)=$(call gl_value,$(name)))
+
+# Run one top-level test on the netlist with Verilator
+gl-test: gl-netlist
+	@rm -rf $(GL_BUILD)/test
+	@mkdir -p $(GL_BUILD)/test
+	@echo "gl-test: verilator build, log in $(GL_BUILD)/test/build.log"
+	@verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+	  -O1 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
+	  --top-module bn_tb_top $(GL_TB_PARAMS) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv \
+	  $(GL_CELLS)/*RVT*.v $(GL_CELLS)/empty.v $(GL_MODELS) $(GL_BUILD)/bn_top_netlist.v \
+	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $(GL_BUILD)/test/build.log 2>&1 \
+	  || { tail -20 $(GL_BUILD)/test/build.log; echo "gl-test: build failed"; exit 1; }
+	@echo "gl-test: run $(GL_RUN)"
+	@dv/tests/run_sim.sh $(GL_BUILD)/test gl $(call dv_word,$(GL_RUN),1) $(call dv_word,$(GL_RUN),2) \
+	  $(subst +,$(dv_comma),$(call dv_word,$(GL_RUN),3)) $(DV_LIMIT_US) \
+	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex
+	@result=$(GL_BUILD)/test/$(call dv_word,$(GL_RUN),1).result; \
+	  grep -q "^PASSED" $$result && ! grep -qv "^PASSED" $$result
+
+# Start the netlist from X in Icarus and check the control outputs after reset
+gl-xcheck: gl-netlist
+	@command -v iverilog > /dev/null || { echo "gl-xcheck: iverilog not found"; exit 1; }
+	@mkdir -p $(GL_BUILD)/xcheck
+	@echo "gl-xcheck: iverilog build, log in $(GL_BUILD)/xcheck/build.log"
+	@iverilog -g2012 -s bn_gl_xcheck -P bn_gl_xcheck.DATA_W=$(call gl_value,DATA_W) \
+	  -o $(GL_BUILD)/xcheck/xcheck.vvp $(GL_CELLS)/*RVT*.v $(GL_CELLS)/empty.v $(GL_MODELS) \
+	  $(GL_BUILD)/bn_top_netlist.v dv/gl/bn_gl_xcheck.sv > $(GL_BUILD)/xcheck/build.log 2>&1 \
+	  || { tail -20 $(GL_BUILD)/xcheck/build.log; echo "gl-xcheck: build failed"; exit 1; }
+	@vvp -n $(GL_BUILD)/xcheck/xcheck.vvp 2>&1 | tee $(GL_BUILD)/xcheck/xcheck.log
+	@grep -q "^PASSED gl_xcheck" $(GL_BUILD)/xcheck/xcheck.log
