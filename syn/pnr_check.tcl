@@ -109,10 +109,12 @@ foreach corner {WC BC} {
     [sta::format_time $hold 1] [sta::format_time $hold_tns 1]]
   if {$setup < 0} {
     fail "$corner setup slack negative"
+    report_checks -path_delay max -scenes $corner -group_path_count 5 -format short -digits 1
     report_checks -path_delay max -scenes $corner -group_path_count 10 -format end -digits 1
   }
   if {$hold < 0} {
     fail "$corner hold slack negative"
+    report_checks -path_delay min -scenes $corner -group_path_count 5 -format short -digits 1
     report_checks -path_delay min -scenes $corner -group_path_count 10 -format end -digits 1
   }
 }
