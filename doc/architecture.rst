@@ -119,6 +119,10 @@ single modules, and the other units contain these submodules, one per file:
      - Posted, non-posted and completion read halves and their egress
        streams
    * - bn_ord
+     - bn_ord_rd_out
+     - Output register of the posted and completion streams, one instance
+       in each of bn_ord_rd_p and bn_ord_rd_cpl
+   * - bn_ord
      - bn_ord_clr
      - Cleared flags of waiting non-posted and completion entries
    * - bn_ord
@@ -141,7 +145,11 @@ single modules, and the other units contain these submodules, one per file:
      - Completion drain toward the requester and synthesized completions
    * - bn_tx
      - bn_tx_hold
-     - Holding buffer of each egress stream
+     - Holding buffer of each egress stream, with one header per TLP
+   * - bn_tx
+     - bn_tx_arb
+     - Round-robin choice among the streams at TLP boundaries, credit
+       check, output register and transmit port
    * - bn_tx
      - bn_tx_gen
      - Generated UR completions and register read responses
@@ -153,8 +161,9 @@ single modules, and the other units contain these submodules, one per file:
      - MSI-X requests with coalescing
 
 The assertions of each unit are placed in a bound checker module named after
-it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_npt_chk, bn_tx_chk, bn_regs_chk and
-bn_pm_chk), which simulation compiles and synthesis never reads.
+it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_ord_rd_out_chk, bn_npt_chk,
+bn_tx_chk, bn_tx_arb_chk, bn_regs_chk and bn_pm_chk), which simulation
+compiles and synthesis never reads.
 
 Storage, clock gates and synchronizers are placed only through these
 wrappers:

@@ -8,13 +8,11 @@ module bn_top
     parameter int unsigned NUM_SEGS = 32,
     parameter int unsigned NUM_RIDS = 32,
     parameter int unsigned CBUF_BYTES = 32768,
-    parameter int unsigned P_HDR_DEPTH = 4,
+    parameter int unsigned P_HDR_DEPTH = 8,
     parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter int unsigned NP_DEPTH = 8,
-    parameter int unsigned CPL_HDR_DEPTH = 6,
-    // A completion is admitted only while a whole max payload is free, so six beats above
-    // that let all six header slots hold one-beat completions
-    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 6,
+    parameter int unsigned CPL_HDR_DEPTH = 8,
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter logic [23:0] CPL_TIMEOUT_RESET = CPL_TIMEOUT_RESET_DEFAULT,
     localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1)
 ) (
@@ -380,8 +378,10 @@ module bn_top
   bn_pm_busy_t b_pm_busy;
 
   // Cross-domain status
-  logic a_down_raw;
-  logic b_down_raw;
+  logic a_link_down_q;
+  logic b_link_down_q;
+  logic a_link_down_in_b;
+  logic b_link_down_in_a;
   logic a_down_in_b;
   logic b_down_in_a;
   logic a_rst_in_b;
@@ -399,9 +399,22 @@ module bn_top
   bn_ctrl_cfg_t a_peer_cfg;
   bn_ctrl_cfg_t b_peer_cfg;
 
-  // Report a side as down while its link is down or its logic is in reset
-  assign a_down_raw = a_rst || (a_link == LINK_DOWN);
-  assign b_down_raw = b_rst || (b_link == LINK_DOWN);
+  // Register the link state before it crosses
+  always_ff @(posedge a_clk) begin
+    if (a_rst) begin
+      a_link_down_q <= 1'b1;
+    end else begin
+      a_link_down_q <= (a_link == LINK_DOWN);
+    end
+  end
+
+  always_ff @(posedge b_clk) begin
+    if (b_rst) begin
+      b_link_down_q <= 1'b1;
+    end else begin
+      b_link_down_q <= (b_link == LINK_DOWN);
+    end
+  end
 
   bn_sync #(
       .WIDTH(5),
@@ -409,8 +422,8 @@ module bn_top
   ) u_sync_to_a (
       .clk (a_clk),
       .rst (a_rst),
-      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_rst, b_down_raw}),
-      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_rst_in_a, b_down_in_a})
+      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_rst, b_link_down_q}),
+      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_rst_in_a, b_link_down_in_a})
   );
 
   bn_sync #(
@@ -419,9 +432,15 @@ module bn_top
   ) u_sync_to_b (
       .clk (b_clk),
       .rst (b_rst),
-      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_rst, a_down_raw}),
-      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_rst_in_b, a_down_in_b})
+      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_rst, a_link_down_q}),
+      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_rst_in_b, a_link_down_in_b})
   );
+
+  // Treat a side as down while its link is down or its logic is in reset. The reset and the
+  // link state cross as separate registers and are combined here, because an OR ahead of a
+  // synchronizer could be sampled mid-glitch.
+  assign a_down_in_b = a_rst_in_b || a_link_down_in_b;
+  assign b_down_in_a = b_rst_in_a || b_link_down_in_a;
 
   // Quasi-static configuration of the other side, changed by software only while idle
   assign a_peer_cfg_raw = {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
