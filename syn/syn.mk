@@ -22,6 +22,14 @@ synth:
 	  > $(SYN_WORK)/synth_timing.log 2>&1 || { tail -40 $(SYN_WORK)/synth_timing.log; exit 1; }
 	@grep -E "^synth:|^worst slack|slack \(|^Startpoint|^Endpoint|VIOLATED" $(SYN_WORK)/synth_timing.log
 
+# Count cells and flops per unit instance, with the ASAP7 flops of the last make synth
+units:
+	@mkdir -p $(SYN_WORK)/units
+	@echo "units: yosys on bn_top without flattening, log in $(SYN_WORK)/units/yosys.log"
+	UNITS_DIR=$(SYN_WORK)/units \
+	  $(if $(wildcard $(SYN_RESULTS)/1_2_yosys.v),UNITS_NETLIST=$(SYN_RESULTS)/1_2_yosys.v) \
+	  yosys -q -l $(SYN_WORK)/units/yosys.log -c syn/units.tcl
+
 # Run the whole layout flow at both corners, then check the result
 # This stays outside CI and takes hours. TOP_PARAMS builds a reduced size from the same
 # config and constraints, and SYN_DESIGN lays out a one-clock unit alone (bn_regs, say).
