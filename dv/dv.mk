@@ -17,9 +17,10 @@ DV_VERILATOR := verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -W
 DV_COVERAGE := --coverage-line --coverage-user
 DV_COV_FILES := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
 
-# Build the C++ without optimization. Every run takes seconds, while an optimized
-# build with coverage takes several times as long as an unoptimized one.
-DV_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Build the model code at -O1. It compiles in less than half the time of -O2 with
+# coverage on, and the long random and throughput runs still run about five times
+# faster than at -O0.
+DV_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Parameter sets, each a separate build. The small and large builds sweep the
 # tag, segment and requester-ID counts together. Every build but plain shortens
