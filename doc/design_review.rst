@@ -57,8 +57,9 @@ that no test reaches yet is marked as not yet covered.
        outstanding on the other side. Wake is a level, asserted while work is
        pending toward a side whose link is in L1, and held until L0.
      - make test-top: power (write and doorbell toward a side in L1),
-       l1_reads, l1_doorbell (a doorbell, a write and a completion at every
-       offset of a 48-cycle L1 entry handshake)
+       l1_reads, l1_doorbell (every third offset of a 48-cycle L1 entry
+       handshake), l1_every_offset (a doorbell, a write and a completion at
+       every offset 0 to 48, both sides)
    * - D-4
      - Waiting requests and completions compare a snapshot of the posted
        sequence number with a finite sent count. A read that waits 675
@@ -112,7 +113,9 @@ that no test reaches yet is marked as not yet covered.
        beats until a start of TLP. While the other half is held, posted
        requests toward it are dropped and counted and non-posted ones get
        UR at ingress. Local BAR0 traffic is served.
-     - make test-top: reset_mid. make formal: bn_ord two_clock
+     - make test-top: reset_mid, reset_first_cycle (both transmit ports
+       inside a multi-beat TLP when the reset hits, an access in the first
+       cycle after it). make formal: bn_ord two_clock, bn_ord hold
    * - D-9
      - Side A is reset alone with its link up while a 512-byte read from B
        is outstanding on A's link. The restarted free list issues tag 0 to a
@@ -158,8 +161,10 @@ that no test reaches yet is marked as not yet covered.
        side is bounded in its own cycles. Delivery of owed completions is
        bounded in the requester side's cycles that have ready, credits and
        L0.
-     - make formal: bn_ord contain, bn_npt contain. make test-top:
-       link_down
+     - make formal: bn_ord contain, bn_npt contain (bounded, the local bound
+       of bn_ord lies beyond the depth). make test-top: link_down, down_drain
+       (delivery of owed completions timed against its bound, and the
+       a_drain_bound assertion on the local bound)
    * - R-1
      - A read is outstanding when its requester's side goes down or is
        reset. Its completion comes late, after the tag was freed and the
@@ -230,8 +235,9 @@ that no test reaches yet is marked as not yet covered.
      - A half leaves its held state only after it has seen the other half
        pass through its reset states, and the crossing counts are cleared
        in reset. A side whose clock is stopped counts as in reset.
-     - make formal: bn_ord stopped_clock. A top-level test with one clock
-       stopped through reset is not yet covered
+     - make formal: bn_ord stopped_clock. make test-top: stopped_clock (a
+       side held in reset with its clock stopped from power-up and in
+       mid-traffic, with and without an edge after the reset)
    * - L-2
      - A write is taken at A in the last cycle that the A-to-B crossing is
        held, so it reserves nothing and is dropped. Its header is still in
@@ -243,4 +249,5 @@ that no test reaches yet is marked as not yet covered.
        no-reservation mark, and the write half ignores it. The write half
        also reports no room for QUIET_CYCLES cycles after the release, so
        those headers drain before the next admission.
-     - make test-top: reset_mid
+     - make test-top: reset_mid, reset_held_edge (a one-dword write taken
+       every cycle across the hold, its release and the quiet period)

@@ -76,12 +76,56 @@ msix                MSI-X coalescing, masked doorbells, a doorbell behind data w
 l1_doorbell         A doorbell, a write and a completion at every offset of the controller's L1 entry
 idle_gaps           Idle gaps of 0 to 40 cycles between TLPs on every channel with clock gating
 cpl_timeout_reset   Reset value of CPL_TIMEOUT in the plain build
+stopped_clock       A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
+power_mixed         Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
+reset_first_cycle   Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
+reset_held_edge     One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period
+down_drain          Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
+l1_every_offset     A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
+reg_upper           One-dword reads of the upper dword of each register pair
+l1_peer_reset       L1 permit of one side while the other side is held in reset
+cpl_flush           Completions with data queued toward a side when its link goes down
+np_discard          Reads queued toward the other side when their requester's link goes down
+cpl_flush_short     Single-beat completions queued toward a side when its link goes down
+credit_tight        Single-beat TLPs back to back against a few header credits
+cpl_glitch          Link down for a few cycles in the middle of a completion
+cpl_glitch_short    Link down for one cycle in the middle of a completion
+gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
+random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
-rid_miss and cfg_b2b, and small and large repeat the tag tests. A test listed
-in ``dv/tests/known_issues.txt`` still runs and prints its result, but its
-failure does not fail the target.
+rid_miss and cfg_b2b, and small and large repeat the tag tests and the
+first-cycle reset tests. A test listed in ``dv/tests/known_issues.txt`` still
+runs and prints its result, but its failure does not fail the target.
+
+Random test
+-----------
+
+The random test drives both sides at once. It sends posted writes of 1 to 512
+bytes and reads of 0 to 4096 bytes, unaligned and with scattered byte enables,
+to BAR2 and every BAR4 segment, past window ends and across 4 KB, and
+translated on both sides of 4 GB. Requester-ID misses, RO, IDO, traffic
+classes and poisoned TLPs are mixed in, with register, doorbell, scratchpad,
+message, peer and table traffic. The completer model splits at RCB, reorders
+tags, varies its latency and injects timeouts, late, unexpected, oversized,
+poisoned, UR and CA completions. Transmit readies, credits and the MSI-X and
+error-report readies are random. Each side's link goes down and returns,
+enters L1 and is woken, and is reset alone once, with accesses waiting for
+the first cycle after the reset.
+
+Every expectation comes from the reference model. The scoreboard checks
+headers, data, PCIe order, a completion for every read, interrupts, error
+reports and the counters at the end. Where the specification leaves two
+outcomes open (a write taken as a reset ends is forwarded or dropped), the
+test accepts exactly those and counts them. Before a link or reset event the
+receive ports are let go idle, so TLPs that arrive at the event itself are
+not exercised. MSI-X order behind writes is checked only until the first link
+event or reset.
+
+Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
+each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
+1000 on the default build.
 
 bn_npt unit tests
 =================
@@ -116,30 +160,60 @@ Formal proofs
 =============
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
-segments and a narrow data bus. All runs are bounded model checks, and each
-reports the depth it reached.
+segments and a 128-bit data bus, two runs at a time, each limited to 480
+seconds. A proof holds in every reachable state. A bounded check covers every
+trace up to its depth in solver steps, and a two-clock step is half a clock
+period. A cover run must reach each of its cover statements within its depth.
+A run that fails, times out or ends undecided fails the target. A run named in
+``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
+listed apart.
 
-========== ============= ===== ===========================================================================
-Harness    Task          Depth Properties
-========== ============= ===== ===========================================================================
-bn_ord     reach         34    Expected to fail: two P, one NP and one Cpl leave, so the proofs see traffic
-bn_ord     one_clock     39    P leave once and in order, NP and Cpl wait for the P they must follow, P never waits on NP
-bn_ord     two_clock     54    The same with two asynchronous clocks
-bn_ord     stopped_clock 50    A read half never runs against a write half whose clock has not run since reset
-bn_ord     contain       38    Local containment ends within the specification's bound after the link goes down
-bn_npt     reach         24    Expected to fail: completions are stored and drained
-bn_npt     tags          32    Tags granted from the free list and freed exactly once, owned and free tags add up
-bn_npt     contain       32    Owed completions delivered within stored lines plus NUM_TAGS ready cycles after link down
-========== ============= ===== ===========================================================================
+============ ============= ====== ================ ======== ======================================================================
+Harness      Task          Mode   Engine           Depth    Properties
+============ ============= ====== ================ ======== ======================================================================
+bn_npt       tags          prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
+bn_npt       age           bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
+bn_npt       contain       bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
+bn_npt       cover         cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
+bn_ord       one_clock     bmc    abc bmc3         35       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
+bn_ord       two_clock     bmc    abc bmc3         52       The same with two clocks, ratio at most 3
+bn_ord       stopped_clock bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
+bn_ord       contain       bmc    abc bmc3         34       Ordering up to and through containment
+bn_ord       hold          bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
+bn_ord       cover         cover  smtbmc bitwuzla  32       All three header queues full, two P, one NP and one Cpl leave
+bn_ord_hold  cover         cover  smtbmc yices     60       A reset of each half after the start, then the end of its handshake
+bn_ord_hold  single        prove  abc pdr          none     One clock, one reset: the handshake ends within 16 cycles of the later of release and read-half stop
+bn_ord_hold  single_two    bmc    abc bmc3         60       The same with two clocks (known issue, fails at step 45)
+bn_ord_hold  one_clock     prove  abc pdr          none     One clock, resets at any time (known issue, fails at step 38)
+============ ============= ====== ================ ======== ======================================================================
 
-The proofs run with bn_ord's QUIET_CYCLES at 2, because the default quiet
-period would put the first TLP beyond every reachable depth. The contain task
-of bn_ord does not reach its bound (104 cycles at the proof size) within depth
-38, so that bound is checked in simulation only. The two-clock task sees its
-first posted TLP leave at step 52.
+The tags proof is strengthened by invariants proved with it: a tag is owned
+exactly when its state is not free, the number of free tags equals the fill of
+the free list, and each valid slot of the free list holds a free tag, each tag
+once. The handshake runs check the two bn_ord_hold halves alone, with the
+read half's TLP boundary left free, and the hold run of bn_ord checks that the
+read half reaches that boundary when its outputs are taken.
+
+Only the tags proof and the single-reset handshake proof are unbounded. The
+ordering properties of bn_ord and the bounds of bn_npt are bounded checks.
+Induction and PDR did not close on them within the time limit. In one clock,
+all three header queues are full by step 24 and two P, one NP and one Cpl have
+left by step 30. The two-clock run sees at most the first posted TLP leave. No
+run wraps a sequence number or fills a data queue, and the local containment
+bound of bn_ord (104 cycles at this size) lies beyond every depth, so that
+bound and the delivery through bn_ord are checked in simulation only (the
+down_drain test and the a_drain_bound assertion). The bn_ord harness counts
+serial numbers in 4 bits, and its compares hold only while its in-flight
+bounds hold, which the same runs check. The proofs run with QUIET_CYCLES at 2,
+because the default quiet period would put the first TLP beyond every depth.
+
+Both handshake counterexamples are open. A reset that hits a handshake in
+progress makes the next one take 18 cycles, and with two clocks a single
+reset can take 17 cycles of each clock, against the 16 that the Bernina-NTB
+interface specification states.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
-simulation.
+simulation, including the free-list invariants and the handshake bound.
 
 Murphi models
 =============
@@ -161,54 +235,37 @@ counterexample.
 Coverage
 ========
 
-``make coverage`` rebuilds the top-level testbench in its four parameter sets
-and the bn_npt unit testbench in its four, with Verilator's line, branch and
-user coverage. It runs the same simulations as test-top and test-npt, with the
-same seeds and arguments, and merges their data files with
-``verilator_coverage``. A test that fails still contributes the coverage it
-gathered up to the failure, because the coverage builds let ``$fatal`` end the
-simulation normally. As in test-top, a simulation still stops at its first
-failure. A run that writes no data file fails the target, and test results are
-listed but do not decide it.
-
-Figures are counted over the shipped RTL, that is every file of
-``rtl/bn_top.f`` except the package, the interfaces and the checkers. A line is
-a source line of a procedural statement that Verilator instruments (continuous
-assignments carry no points), and a branch is one arm of an ``if`` or of a
-conditional operator. Verilator makes one copy of a point for every parameter
-set and generate instance, and the report folds the copies, so a line or arm
-is hit when any copy of it is. The totals of the raw points are checked
-against ``verilator_coverage --report summary`` before anything is printed.
-The target fails when the line or branch total is under 90%, when any cover
-point below was never hit, or when a figure cannot be computed. The script
-``dv/coverage/cov_report.py`` prints one row per file, the total and the cover
-point counts, and the whole report is kept in ``build/coverage/report.txt``.
-You can find the annotated sources in ``build/coverage/annotated``, where every
-line with an unhit point starts with ``%``.
+Every top-level build and every bn_npt unit build carries Verilator's line,
+branch and user coverage and the cover points below, so ``make coverage``
+reads the data files that ``test-top`` and ``test-npt`` leave and runs only
+what is missing or out of date. It merges them with ``verilator_coverage`` and
+takes the line, branch and user totals from ``verilator_coverage --report
+summary``. Verilator keeps a separate point for each parameter set of a module
+and for each testbench, so bn_npt, for example, is counted once under its
+unit testbench and once per top-level build. The target fails when a data file
+is missing, the summary cannot be read, the line or branch total is under 90%,
+or a cover point of the table below was never hit.
 
 Exclusions
 ----------
 
-Exclusions are ``coverage_off`` entries of ``dv/coverage/bn_cov.vlt``. Each
-has its reason in the comment above it and the text expected on its first
-line. The target checks that text before the builds start and again in the
-report, and fails when it is no longer there, so an exclusion never drifts onto
-other code.
+Exclusions are ``coverage_off`` entries of ``dv/coverage/bn_cov.vlt``, each
+with its reason in the comment above it. A line range also carries the text
+expected on its first line, and the target fails when that text is no longer
+there, so an exclusion never drifts onto other code.
 
-================== ==================================================================
-File               Excluded code and reason
-================== ==================================================================
-bn_credit.sv       Arms of hdr_left that are return statements, never counted by Verilator 5.052
-bn_credit.sv       Arms of data_left that are return statements, never counted by Verilator 5.052
-bn_regs_err.sv     Arms of counter_of that are return statements, never counted by Verilator 5.052
-bn_ord_hold.sv     Default arm of a case that names all four two-bit hold states
-bn_npt_tags.sv     Default arm of the tag state case, whose state only takes named values
-================== ==================================================================
-
-The first three are a tool limitation and not a design property. A function
-that assigns its result to a variable instead of returning from inside an
-``if`` or ``case`` is counted normally, and those exclusions can then be
-removed.
+=========================== ==================================================================
+Excluded                    Reason
+=========================== ==================================================================
+dv/tb, dv/tests, dv/unit    Testbench code, not design
+dv/chk, rtl/\*_chk.sv       Assertion checkers, whose cover statements stay counted
+dv/coverage                 Cover checkers, whose cover points stay counted
+verilated_std.sv            Verilator's own mailbox and semaphore package
+bn_credit.sv (2 ranges)     Arms of hdr_left and data_left that are return statements, never counted by Verilator 5.052
+bn_regs_err.sv              Arms of counter_of that are return statements, never counted by Verilator 5.052
+bn_ord_hold.sv              Default arm of a case that names all four two-bit hold states
+bn_npt_tags.sv              Default arm of the tag state case, whose state only takes named values
+=========================== ==================================================================
 
 Cover points
 ------------
@@ -247,33 +304,9 @@ c_cpl_meets_reg_response     bn_tx       A forwarded completion and a register r
 ============================ =========== ==========================================================================
 
 Results
-=======
+-------
 
-The last ``make coverage`` run measured the tests as they stand. Every
-top-level and unit test passed, every cover point was hit, and both totals are
-above 90%, so the target passed.
-
-========== ==================== ====================
-Figure     Shipped RTL          Target
-========== ==================== ====================
-Lines      97.0% (814 of 839)   90%
-Branches   97.3% (677 of 696)   90%
-========== ==================== ====================
-
-These files are under 90% on their own.
-
-================== ========= ========= ==============================================================
-File               Lines     Branches  Never reached
-================== ========= ========= ==============================================================
-bn_rx.sv           82.8%     95.7%     Max payload 256 B, max read request 256 B to 2 KB, padding of a short posted TLP
-bn_ord_hold.sv     58.3%     91.7%     Reset in READY, peer running again during CLEAR, peer starting over during READY
-bn_ord_rd_np.sv    100.0%    83.3%     Parts of the discard of reads queued when their requester went down
-bn_ord_rd_cpl.sv   100.0%    84.6%     A completion dropped whole under containment
-bn_regs_err.sv     81.8%     92.9%     Peer-drop counting and report overflow
-================== ========= ========= ==============================================================
-
-The run took about 7 minutes on an 8-core machine that was also running
-other builds.
+RESULTS_PLACEHOLDER
 
 Mutants
 =======
@@ -281,21 +314,40 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
 them on control lines. They are deliberate test bugs. ``dv/mutants/run.sh``
-applies each to its own copy of the tree under ``build/`` and runs the test
-named in its row. A row whose text has moved is applied at the nearest line
-with the same text within 30 lines. A mutant counts as killed when its test
-fails or the testbench's watchdog fires, never when the build fails or the
-wall-clock limit is reached. ``dv/mutants/waivers.tsv`` holds at most two
-waivers, each with its reason.
+applies each to its own copy of the tree under ``build/`` and runs the run
+named in its row (build and run, optionally with a subset of its tests), one
+test at a time, and stops at the first failed check, assertion or testbench
+time limit. A row whose text has moved is applied at the nearest line with the
+same text within 30 lines. A mutant counts as killed when its test fails or
+the testbench's watchdog fires, never when the build fails or the wall-clock
+limit is reached. The unmutated tree runs the same tests first. Mutant builds
+compile their C++ at -O0 and share objects through ccache.
+``dv/mutants/waivers.tsv`` holds at most two waivers, each with its reason.
 
 =================== ===================================== ====================================
 Target              Rows                                  Last result
 =================== ===================================== ====================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           14 killed, 16 survived
+make mutants        All 30 rows                           MUTANTS_PLACEHOLDER
 =================== ===================================== ====================================
 
-Only ``make mutants-npt`` runs in CI. Most of the survivors of the full run
-sit in bn_ord's non-posted and completion paths, whose rows name the sweep
-simulation, which sends no reads. Those rows need a catching test that
-exercises their lines before the other units' shares can join CI.
+The survivors of the full run, and why each is still alive:
+
+===== ==================== ===================================================================================
+Row   File                 Reason
+===== ==================== ===================================================================================
+m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. Equivalent by reading, eqy left one partition undecided
+m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. eqy proves it equivalent
+m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, which matters only when the order array is written. eqy proves it equivalent
+m13   bn_ord.sv            Reset value of wr_busy_q, hidden while the other side's busy is held through this side's reset (the l1_peer_reset known issue)
+m15   bn_credit.sv         Non-posted data credits never move, because every forwarded non-posted request is a read without data
+m24   bn_tx_arb.sv         The pending count is conservative by one cycle, so the mutant delays other classes but never over-issues. Not proved
+m25   bn_tx.sv             Reached only when the completion holding buffer is empty in mid-TLP and the link returns before the next beat. Two glitch tests did not reach it
+m29   bn_regs.sv           An extra generate pass that assigns a view entry that does not exist. Not proved
+===== ==================== ===================================================================================
+
+The two waivers are used by m20 and m21, so m11 and m12 cannot be waived
+although eqy proves them equivalent. The full table therefore fails, and only
+``make mutants-npt`` runs in CI. The full run also takes about 26 minutes on
+two cores by itself, which CI's half hour cannot hold together with the other
+targets.
