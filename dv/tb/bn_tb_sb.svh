@@ -258,12 +258,16 @@ class bn_scoreboard;
   endfunction
 
   function void observe_err(int x, bn_err_rpt_t report);
-    // Match required reports before optional ones
-    for (int pass = 0; pass < 2; pass++)
+    // Match required reports before optional ones, and an entry whose checked fields
+    // agree before one that only matches the loose mask. Several timeouts can be
+    // reported in the same tick in tag order, not in the order they were predicted.
+    for (int pass = 0; pass < 4; pass++)
     foreach (exp_err[x][i]) begin
-      if (exp_err[x][i].optional == (pass == 0)) continue;
+      logic [HDR_W-1:0] mask;
+      mask = exp_err[x][i].err_mask | (pass < 2 ? exp_err[x][i].err_strict_mask : '0);
+      if (exp_err[x][i].optional == (pass % 2 == 0)) continue;
       if ((!exp_err[x][i].err_kind_known || exp_err[x][i].err_kind == report.kind)
-          && ((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_mask) == 0) begin
+          && ((exp_err[x][i].request.hdr ^ report.hdr) & mask) == 0) begin
         if (((exp_err[x][i].request.hdr ^ report.hdr) & exp_err[x][i].err_strict_mask) != 0) begin
           strict_fail[x]++;
           $display("[%0t] error report at side %0d differs in checked fields: %032x expected, %032x observed",
