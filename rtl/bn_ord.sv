@@ -817,6 +817,8 @@ module bn_ord
       .dout(wr_busy_rd)
   );
 
-  assign rd_queued = p_busy || np_busy || cpl_busy || wr_busy_rd;
+  // Count the read half only while it runs, because a held half has lost its queues and its
+  // published counts can be stale until the write half's own handshake clears them
+  assign rd_queued = (rd_run && (p_busy || np_busy || cpl_busy)) || wr_busy_rd;
 
 endmodule
