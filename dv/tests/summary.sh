@@ -26,6 +26,7 @@ for file in "$@"; do
   while read -r verdict config test rest; do
     listed=0
     [ -n "${known[$test]+x}" ] && listed=1
+    [ -n "${known[$config/$test]+x}" ] && listed=1
     case "$verdict" in
       PASSED)
         if [ $listed -eq 1 ]; then fixed+=("$config/$test"); else passed=$((passed + 1)); fi ;;
