@@ -66,6 +66,28 @@ module bn_ord_hold_fv #(
   assign wr_rst = (wr_start_q != 2'd3) || any_wr_reset;
   assign rd_rst = (rd_start_q != 2'd3) || any_rd_reset;
 
+  // Synchronize each half's reset into the other clock, as bn_top does
+  logic wr_rst_in_rd;
+  logic rd_rst_in_wr;
+
+  bn_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_rd_rst (
+      .clk (wr_clk),
+      .rst (wr_rst),
+      .din (rd_rst),
+      .dout(rd_rst_in_wr)
+  );
+
+  bn_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_sync_wr_rst (
+      .clk (rd_clk),
+      .rst (rd_rst),
+      .din (wr_rst),
+      .dout(wr_rst_in_rd)
+  );
+
   // The two halves as bn_ord connects them. The read half's TLP boundary is
   // free, which covers every traffic the read half can see.
   logic [1:0] wr_state;
@@ -88,6 +110,7 @@ module bn_ord_hold_fv #(
       .rst       (wr_rst),
       .boundary  (1'b1),
       .peer_state(rd_state),
+      .peer_rst  (rd_rst_in_wr),
       .state     (wr_state),
       .run       (wr_run),
       .stopping  (wr_stopping),
@@ -101,6 +124,7 @@ module bn_ord_hold_fv #(
       .rst       (rd_rst),
       .boundary  (any_boundary),
       .peer_state(wr_state),
+      .peer_rst  (wr_rst_in_rd),
       .state     (rd_state),
       .run       (rd_run),
       .stopping  (rd_stopping),
