@@ -32,13 +32,13 @@ coverage_off -file "*rtl/bn_credit.sv" -lines 60-66
 // Coverage in Verilator 5.052 never counts an if or case arm of a function that returns,
 // so these arms of counter_of read 0 however often they run.
 // match: ERR_UR: return IDX_UR;
-coverage_off -file "*rtl/bn_regs_err.sv" -lines 72-77
+coverage_off -file "*rtl/bn_regs_err.sv" -lines 74-79
 
 // Every two-bit code is a named hold state, so the default arm cannot be reached.
 // match: default: state_q <= HOLD_STOP;
-coverage_off -file "*rtl/bn_ord_hold.sv" -lines 105
+coverage_off -file "*rtl/bn_ord_hold.sv" -lines 111
 
 // A tag state is only ever loaded with reset or one of its six named values, so the
 // default arm cannot be reached.
 // match: default: state_q[index] <= TAG_QUAR;
-coverage_off -file "*rtl/bn_npt_tags.sv" -lines 346
+coverage_off -file "*rtl/bn_npt_tags.sv" -lines 347

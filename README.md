@@ -55,8 +55,9 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 | dv/regmap | Test that the register header and the RTL package agree |
 | dv/chk, dv/coverage | Bound property checkers, cover points and the coverage target |
 | dv/mutants | Mutant table (deliberate test bugs) and its scripts |
+| dv/gl | Memory models and the reset check for the gate-level runs |
 | formal, model | SymbiYosys proofs and Murphi models |
-| syn | Elaboration check, OpenROAD flow configuration and constraints |
+| syn | Elaboration check, OpenROAD flow configuration, constraints and the layout report check |
 | doc, sw | Documents and the C register header |
 
 ## Running
