@@ -429,7 +429,8 @@ ERR_STATUS.OVERFLOW. Every event is counted whether or not it is reported.
 ``x_err_hdr`` is the header as received at the receive port. For a timeout it
 is the Completer Abort completion that the bridge synthesized, with the
 requester ID and tag as issued on the link (the issuing side's function ID
-and the bridge tag). Posted TLPs dropped at egress are counted in
+and the bridge tag). Reads that time out on the same age tick are reported
+one per cycle, lowest bridge tag first. Posted TLPs dropped at egress are counted in
 CNT_PEER_DROP of the egress side and are not reported, because their header
 is no longer held there.
 

@@ -328,10 +328,11 @@ compile their C++ at -O0 and share objects through ccache.
 Target              Rows                                  Last result
 =================== ===================================== ====================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           MUTANTS_PLACEHOLDER
+make mutants        All 30 rows                           20 killed, 8 survived, 2 waived
 =================== ===================================== ====================================
 
-The survivors of the full run, and why each is still alive:
+The full run was measured before the last RTL fixes were merged and has not
+been rerun since. The survivors of that run, and why each is still alive:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason

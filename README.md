@@ -87,11 +87,71 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 Every figure below was measured on this repository by the make target named beside it. The
 targets are the requirements' figures.
 
-RESULTS_TABLE
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Back-to-back 256-byte posted writes, both directions at link payload rate, clocks 0.5% apart, TX backpressure | at least 99% of offered | 99.95% both directions | `make test` (perf) |
+| Posted write, header in to first beat out | at most 24 egress cycles | 22.2 (A to B), 20.5 (B to A) | `make test` (perf) |
+| 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.6% | `make test` (read_perf) |
+| Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 8.6% | `make test` (power) |
+| Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), ingress 5.5% and 5.3% | `make test` (power_mixed) |
+| L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (35 after the last completion), 44 and 35 under mixed load | `make test` (power, l1_reads, power_mixed) |
+| Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles | `make test` (down_drain) |
+| Top-level tests, four builds, with 12 random seeds | all pass | 87 passed, 0 failed, and 2 small-build random seeds failing as a listed known issue | `make test` (test-top) |
+| bn_npt unit tests | all pass | 62 passed, 0 failed | `make test` (test-npt) |
+| Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | COV_FIGURES | `make coverage` |
+| Formal runs of bn_ord and bn_npt | all pass | 12 passed, 2 runs failing as listed known issues (the held-reset handshake), bounded depths 26 to 60 and 2 unbounded proofs | `make formal` |
+| Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
+| Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
+| Mutants, all 30 | every mutant killed or waived | 20 killed, 8 survived, 2 waived, before the last RTL fixes were merged | `make mutants` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | SYNTH_FIGURES | `make synth` |
+| Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | PNR_FIGURES | `make pnr SYN_DESIGN=bn_regs` |
+| Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles after reset, on a netlist of the RTL before the last fixes | `make gl-xcheck` |
 
 ## Known issues
 
 Each line gives the open item and its reason. The block is not yet a release, because layout
 has been run on one unit only and the gate-level test has not run.
 
-KNOWN_ISSUES
+- Layout: the whole top cannot be laid out here. Even the reduced top of `GL_TOP_PARAMS`
+  (128-bit data bus, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) synthesizes to
+  271,248 cells, because every ordering queue keeps a 512-byte TLP in flops, and the flow here
+  routes about 30,000 cells an hour. Only bn_regs has been taken through the flow at full size.
+  bn_rx, bn_xlat, bn_ord, bn_npt, bn_tx and bn_pm have not been laid out, so the crossings and
+  the top-level ports are timed only after synthesis (worst crossing 694 ps of its 2,220 ps).
+- Gate-level test: `make gl-test` has no result. Verilator had not finished reading the
+  271,248-cell netlist after 85 minutes. `make gl-xcheck` passed on the netlist of the RTL
+  before the fixes of this release and has not been rerun since.
+- Mutants: 8 of the 30 rows survive `make mutants` (m03, m11, m12, m13, m15, m24, m25, m29; the
+  reasons are in the test plan). m11 and m12 are proved equivalent with eqy, but the two
+  waivers are used by m20 and m21. The full run also takes about 26 minutes on two cores, so
+  only the bn_npt share runs in CI. The figure was measured before the last RTL fixes of this
+  release were merged and has not been rerun.
+- Formal: only tag ownership and the single-reset handshake are unbounded proofs. The ordering
+  properties of bn_ord and the drain bounds are bounded checks, no run wraps a sequence number
+  or fills a data queue, and the local containment bound of bn_ord lies beyond every depth, so
+  it is checked in simulation only (down_drain and the a_drain_bound assertion).
+- The held-reset handshake misses the specification's 16 cycles in two cases that the
+  handshake proof finds: a reset that hits a handshake in progress (18 cycles), and a single
+  reset with two clocks (17 cycles of each clock). Both runs are listed known issues of
+  `make formal`.
+- Random test, small build: seeds 107 and 108 see several completion timeout reports that the
+  reference model does not predict, on both sides, some time after a link goes down. The cause
+  has not been analysed and may lie in the testbench, which holds every completer while it
+  quiesces the ports before an event.
+- The random test lets the receive ports go idle before a link or reset event, so TLPs that
+  arrive in the cycle of the event are exercised only by the directed reset and link tests, and
+  it checks the order of MSI-X behind writes only until the first event.
+- The refusal queue of bn_npt_drain holds two entries and waits behind synthesized completions.
+  At smaller queue depths than the defaults, reads queued toward a side whose link went down
+  were refused past the local containment bound, because the queued completions of 40 flushed
+  reads went first. At the default depths the down_drain test meets the bound.
+- Flops: the full-size netlist holds about 96,000 flops. Cutting the posted and completion
+  header queues to their minimum (4 and 6) saved about 5,400 but broke the local containment
+  bound, so the default depths stay as they were.
+- The bn_npt property checker is not bound in the bn_npt unit testbench, because its
+  a_tag_returns assertion fails in the 128-tag chaos test and has not been analysed.
+- bn_tx presents a first beat only on a channel that was ready in the previous cycle, so a
+  controller that pulses ready for single cycles gets less than full rate.
+- x_l1_permit and x_wake leave through about 25 logic levels from bn_tx's arbiter state without
+  an output register. Synthesis shows +490 ps of slack on them before placement.
