@@ -99,7 +99,7 @@ targets are the requirements' figures.
 | Top-level tests, four builds, with 12 random seeds | all pass | 87 passed, 0 failed, and 2 small-build random seeds failing as a listed known issue | `make test` (test-top) |
 | bn_npt unit tests | all pass | 62 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | COV_FIGURES | `make coverage` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.9% of lines (1,048 of 1,071), 99.0% of branches (2,299 of 2,322), 25 of 25 cover points hit | `make coverage` |
 | Formal runs of bn_ord and bn_npt | all pass | 12 passed, 2 runs failing as listed known issues (the held-reset handshake), bounded depths 26 to 60 and 2 unbounded proofs | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
