@@ -107,7 +107,7 @@ targets are the requirements' figures.
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 30 | every mutant killed or waived | 20 killed, 8 survived, 2 waived, before the last RTL fixes were merged | `make mutants` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 543,341 cells, 24 SRAM macros, 93,198 flops, worst setup slack +484.8 ps at the slow corner before placement, measured with the header queues cut to 4 and 6, which were later restored to 8 (the restored build was not synthesized again) | `make synth` |
-| Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | not finished: after global route setup slack +489.9 ps and hold slack +40.3 ps (worst of both corners), detailed routing still running at the end of the session | `make pnr SYN_DESIGN=bn_regs` |
+| Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | not finished: after global route setup slack +489.9 ps and hold slack +40.3 ps (worst of both corners), detailed routing had not finished when these results were taken | `make pnr SYN_DESIGN=bn_regs` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles after reset, on a netlist of the RTL before the last fixes | `make gl-xcheck` |
 
 ## Known issues
@@ -118,7 +118,7 @@ has not finished on any unit and the gate-level test has not run.
 - Layout: the whole top cannot be laid out here. Even the reduced top of `GL_TOP_PARAMS`
   (128-bit data bus, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) synthesizes to
   271,248 cells, because every ordering queue keeps a 512-byte TLP in flops, and the flow here
-  routes about 30,000 cells an hour. Only bn_regs has been taken through the flow at full size.
+  routes about 30,000 cells an hour. Only bn_regs has been taken into the flow at full size, and its detailed routing has not finished.
   bn_rx, bn_xlat, bn_ord, bn_npt, bn_tx and bn_pm have not been laid out, so the crossings and
   the top-level ports are timed only after synthesis (worst crossing 694 ps of its 2,220 ps).
 - Gate-level test: `make gl-test` has no result. Verilator had not finished reading the
