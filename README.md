@@ -106,7 +106,7 @@ targets are the requirements' figures.
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 30 | every mutant killed or waived | 20 killed, 8 survived, 2 waived, before the last RTL fixes were merged | `make mutants` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 543,341 cells, 24 SRAM macros, 93,198 flops, worst setup slack +484.8 ps at the slow corner before placement, measured with the header queues cut to 4 and 6, which were later restored to 8 (the restored build was not synthesized again) | `make synth` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement | `make synth` |
 | Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | not finished: after global route setup slack +489.9 ps and hold slack +40.3 ps (worst of both corners), detailed routing had not finished when these results were taken | `make pnr SYN_DESIGN=bn_regs` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles after reset, on a netlist of the RTL before the last fixes | `make gl-xcheck` |
 
@@ -148,10 +148,9 @@ has not finished on any unit and the gate-level test has not run.
   At smaller queue depths than the defaults, reads queued toward a side whose link went down
   were refused past the local containment bound, because the queued completions of 40 flushed
   reads went first. At the default depths the down_drain test meets the bound.
-- Flops: the full-size netlist held 98,126 flops before this release and 93,198 with the
-  posted and completion header queues cut to their minimum (4 and 6). That cut broke the local
-  containment bound, so the depths were restored and the flops now lie between the two
-  figures. The restored build has not been synthesized again.
+- Flops: the full-size netlist holds 97,130 flops, against 98,126 before bn_tx kept one
+  header per TLP. Cutting the posted and completion header queues to their minimum (4 and 6)
+  brought it to 93,198 but broke the local containment bound, so those depths stay at 8.
 - The bn_npt property checker is not bound in the bn_npt unit testbench, because its
   a_tag_returns assertion fails in the 128-tag chaos test and has not been analysed.
 - bn_tx presents a first beat only on a channel that was ready in the previous cycle, so a
