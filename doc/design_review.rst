@@ -8,7 +8,9 @@ concrete cases through it step by step and recomputed its budgets. Every
 finding below was shown with a failing case, and the plan was changed to fix
 it. A second review of the changed plan found the cases R-1 to R-6. The
 cases L-1 and L-2 were found later, while the held reset of the crossings was
-proved and built, and the design was changed to fix them. The Bernina-NTB
+proved and built, and the cases T-1 to T-5 were found by top-level tests
+written from the specification and by the timing constraints. The design was
+changed to fix each of them. The Bernina-NTB
 interface specification describes the design as fixed.
 
 The last column names the make target and the test or proof task that runs
@@ -251,3 +253,48 @@ that no test reaches yet is marked as not yet covered.
        those headers drain before the next admission.
      - make test-top: reset_mid, reset_held_edge (a one-dword write taken
        every cycle across the hold, its release and the quiet period)
+   * - T-1
+     - Side B's reset asserts and its clock stops in the same instant, so
+       B's hold state never shows STOP. A's write half waits for it, and
+       A's posted ready stays low for good, so not even local BAR0 writes
+       are taken.
+     - Hang
+     - Each hold state machine also stops on the other side's reset,
+       synchronized into its own clock. Leaving STOP still waits for the
+       other half's own reset states.
+     - make test-top: stopped_clock
+   * - T-2
+     - A read waits at the head of the non-posted queue for a tag when the
+       link toward it goes down. Every tag is quarantined after the flush,
+       so the read stays queued past the local containment bound, and a
+       read discarded for a requester that went down still took a tag and
+       later timed out.
+     - Bound missed, false timeout
+     - A read waiting for its tag turns into a refusal once containment
+       starts, and into a discard, without a tag, when its requester goes
+       down.
+     - make test-top: down_drain, random (a_drain_bound, a_alloc_refused
+       and a_alloc_discard assertions)
+   * - T-3
+     - Side A is held in reset. B's read half of the A-to-B crossing is
+       held with stale published counts, which read as queued work, so B
+       never gets its L1 permit.
+     - Power target missed
+     - A held read half counts as empty when bn_pm asks what is queued.
+     - make test-top: l1_peer_reset
+   * - T-4
+     - The side-down status crossed to the other clock as the OR of the
+       reset and a decode of the link-state port, so a glitch of that gate
+       could be captured by the synchronizer.
+     - Metastability hazard
+     - The link state is registered in its own clock, and reset and link
+       state cross as separate bits, combined after the synchronizer.
+     - make pnr (the crossing constraints name every synchronizer input),
+       make test-top: link_down, down_drain, stopped_clock
+   * - T-5
+     - Writes already handed to bn_tx when the link goes down are discarded
+       but not counted, so CNT_PEER_DROP reads 1 for 3 lost writes.
+     - Wrong count
+     - bn_tx reports each write it discards at its last beat, and bn_regs
+       counts it in CNT_PEER_DROP.
+     - make test-top: down_drain
