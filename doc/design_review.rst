@@ -289,8 +289,9 @@ that no test reaches yet is marked as not yet covered.
      - Metastability hazard
      - The link state is registered in its own clock, and reset and link
        state cross as separate bits, combined after the synchronizer.
-     - make pnr (the crossing constraints name every synchronizer input),
-       make test-top: link_down, down_drain, stopped_clock
+     - Found in the timing of the synthesized reduced top with the crossing
+       constraints, which has not been rerun since the fix. make test-top:
+       link_down, down_drain, stopped_clock
    * - T-5
      - Writes already handed to bn_tx when the link goes down are discarded
        but not counted, so CNT_PEER_DROP reads 1 for 3 lost writes.
