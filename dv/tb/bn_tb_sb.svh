@@ -300,41 +300,33 @@ class bn_scoreboard;
     if (errors) foreach (exp_err[s][i]) exp_err[s][i].optional = 1'b1;
   endfunction
 
+  typedef bn_pred pred_queue_t[$];
+
+  // Keep the expectations of one queue that are not optional, counting the others under cls
+  function pred_queue_t drop_optional(pred_queue_t list, int s, int cls);
+    pred_queue_t kept;
+    foreach (list[i]) begin
+      if (list[i].optional) begin
+        list[i].lost = 1'b1;
+        optional_lost[s][cls]++;
+      end else begin
+        kept.push_back(list[i]);
+      end
+    end
+    return kept;
+  endfunction
+
   // Drop the optional expectations that were not met, counting them
   function void forget_optional();
     int unsigned keys[$];
     for (int s = 0; s < 2; s++) begin
-      for (int i = exp_p[s].size() - 1; i >= 0; i--) begin
-        if (exp_p[s][i].optional) begin
-          exp_p[s][i].lost = 1'b1;
-          optional_lost[s][CLS_P]++;
-          exp_p[s].delete(i);
-        end
-      end
-      for (int i = exp_np[s].size() - 1; i >= 0; i--) begin
-        if (exp_np[s][i].optional) begin
-          exp_np[s][i].lost = 1'b1;
-          optional_lost[s][CLS_NP]++;
-          exp_np[s].delete(i);
-        end
-      end
-      for (int i = exp_err[s].size() - 1; i >= 0; i--) begin
-        if (exp_err[s][i].optional) begin
-          exp_err[s][i].lost = 1'b1;
-          optional_lost[s][3]++;
-          exp_err[s].delete(i);
-        end
-      end
+      exp_p[s] = drop_optional(exp_p[s], s, CLS_P);
+      exp_np[s] = drop_optional(exp_np[s], s, CLS_NP);
+      exp_err[s] = drop_optional(exp_err[s], s, 3);
       keys.delete();
       foreach (exp_cpl[s][key]) keys.push_back(key);
       foreach (keys[k]) begin
-        for (int i = exp_cpl[s][keys[k]].size() - 1; i >= 0; i--) begin
-          if (exp_cpl[s][keys[k]][i].optional) begin
-            exp_cpl[s][keys[k]][i].lost = 1'b1;
-            optional_lost[s][CLS_CPL]++;
-            exp_cpl[s][keys[k]].delete(i);
-          end
-        end
+        exp_cpl[s][keys[k]] = drop_optional(exp_cpl[s][keys[k]], s, CLS_CPL);
         if (exp_cpl[s][keys[k]].size() == 0) exp_cpl[s].delete(keys[k]);
       end
     end
