@@ -32,10 +32,7 @@ left() {
 # Build at -O0, because a mutant build runs only its short catching tests.
 # Every unmutated object is shared through ccache, which must not compare the
 # mtimes of the freshly generated headers.
-if [ -z "${MUTANT_VERILATOR:-}" ]; then
-  MUTANT_VERILATOR="$(value_of print-DV_VERILATOR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0"
-  export MUTANT_VERILATOR
-fi
+MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
 if command -v ccache > /dev/null; then
   mkdir -p "$out"
   export OBJCACHE=ccache CCACHE_DIR=$(realpath "$out")/ccache CCACHE_BASEDIR=$(realpath "$out")
@@ -119,7 +116,7 @@ run_tests() {
   config=${catch%%/*}
   run=${catch#*/}
   run=${run%%/*}
-  timeout "$(left)" make -C "$dir" BUILD=build "DV_VERILATOR=$MUTANT_VERILATOR" \
+  timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" \
     "build/dv/$config/Vbn_tb_top" > "$dir/test.log" 2>&1
   if [ ! -x "$dir/build/dv/$config/Vbn_tb_top" ]; then
     if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
@@ -129,7 +126,7 @@ run_tests() {
     result=$dir/build/dv/$config/$run.result
     sim=$dir/build/dv/$config/$run.log
     rm -f "$result" "$sim"
-    setsid make -C "$dir" BUILD=build "DV_VERILATOR=$MUTANT_VERILATOR" \
+    setsid make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" \
       "DV_RUNS_$config=$run:$seed:$test" "build/dv/$config/$run.result" >> "$dir/test.log" 2>&1 &
     pid=$!
     watch "$pid" "$sim" 'Assertion failed|CHECK FAILED| ERROR |^FAILED '
