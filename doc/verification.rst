@@ -31,7 +31,9 @@ Top-level tests
 The testbench (``dv/tb``) contains a controller model per side, with credit
 return, backpressure, link-state changes and a completer of configurable
 latency, a scoreboard and the reference model. Tests live in
-``dv/tests/bn_tests.svh``. Each simulation runs one or more tests in turn on a
+``dv/tests/bn_tests.svh`` and the files it includes by topic (posted writes and
+translation, reads and completions, registers, power and link, reset, and the
+random test). Each simulation runs one or more tests in turn on a
 fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
