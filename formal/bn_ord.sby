@@ -5,6 +5,7 @@ two_clock
 stopped_clock
 contain
 hold
+p_prove
 
 [options]
 cover: mode cover
@@ -22,10 +23,17 @@ contain: mode bmc
 contain: depth 34
 hold: mode bmc
 hold: depth 40
+p_prove: mode prove
+p_prove: depth 6
 
 [engines]
 cover: smtbmc --nomem bitwuzla
-~cover: abc bmc3
+p_prove: smtbmc yices
+one_clock: abc bmc3
+two_clock: abc bmc3
+stopped_clock: abc bmc3
+contain: abc bmc3
+hold: abc bmc3
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
@@ -34,6 +42,7 @@ two_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -U SYNTHESIS -f files.f -y 
 stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+p_prove: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]

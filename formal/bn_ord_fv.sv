@@ -18,6 +18,8 @@ module bn_ord_fv
     parameter bit HOLD = 1'b0,
     parameter int unsigned P_WAIT_BOUND = 8,
     parameter int unsigned HOLD_BOUND = 16,
+    // Induction: traffic waits until both halves run, and the invariants are checked
+    parameter bit INDUCT = 1'b0,
     // Property groups: in-flight bounds, P order, NP order, Cpl order, P wait
     parameter logic [4:0] CHECKS = 5'b11111
 ) (
@@ -34,6 +36,7 @@ module bn_ord_fv
     input logic any_ido,
     input logic any_ro,
     input logic [1:0] any_len,
+    input logic any_long,
     input logic any_cpl,
     input logic any_cpl_data,
     input logic any_tbl_wr,
@@ -59,6 +62,10 @@ module bn_ord_fv
   // Serial numbers wrap at the width of bn_ord's own posted count
   localparam int unsigned SERIAL_W = $clog2(P_HDR_DEPTH) + 2;
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
+  localparam int unsigned DW_PER_BEAT = DATA_W / DW_BITS;
+  localparam int unsigned MAX_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W;
+  localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
+  localparam int unsigned OWED_W = $clog2(P_DATA_BEATS + 1);
 
   // Local containment bound in read clock cycles
   localparam int unsigned DRAIN_BOUND = P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
@@ -250,21 +257,26 @@ module bn_ord_fv
   logic [SERIAL_W-1:0] np_headers_q;
   logic [SERIAL_W-1:0] np_written_q;
   logic [SERIAL_W-1:0] cpl_written_q;
-  logic [SERIAL_W-1:0] beats_owed_q;
+  logic [OWED_W-1:0] beats_owed_q;
   logic [1:0][SERIAL_W-1:0] last_p_of_q;
   logic stop_inputs;
 
-  // Stop new traffic once containment is seen, as bn_rx does for a down peer
-  assign stop_inputs = CONTAIN && rd_contain;
+  // Stop new traffic once containment is seen, as bn_rx does for a down peer.
+  // The induction runs also hold traffic back until both halves run.
+  assign stop_inputs = (CONTAIN && rd_contain) || (INDUCT && !(dut.wr_run && dut.rd_run));
 
-  // Admission, from the registered free counts
+  // Admission, from the registered free counts. A long write carries the
+  // largest payload, a short one a single beat.
+  logic [BEAT_CNT_W-1:0] admit_beats;
+
+  assign admit_beats = any_long ? BEAT_CNT_W'(MAX_BEATS) : BEAT_CNT_W'(1);
   assign ing.p_admit = !wr_rst && !ing.peer_held && !stop_inputs && any_p_admit &&
-      ing.p_hdr_free != '0 && ing.p_beat_free != '0;
-  assign ing.p_admit_beats = 1;
+      ing.p_hdr_free != '0 && ing.p_beat_free >= 8'(admit_beats);
+  assign ing.p_admit_beats = admit_beats;
   assign ing.np_admit = !wr_rst && !ing.peer_held && !stop_inputs && any_np_admit &&
       ing.np_free != '0;
 
-  // One payload beat per posted TLP, at least a cycle after admission
+  // Payload beats of posted TLPs, at least a cycle after admission
   assign ing.beat_valid = !wr_rst && (any_beat || stop_inputs) && beats_owed_q != '0;
   assign ing.beat_data = '0;
   assign ing.beat_sop = 1'b1;
@@ -301,6 +313,21 @@ module bn_ord_fv
   end
 
   assign p_real  = send_p_hdr && p_route != ROUTE_DROP;
+
+  // Remember the size of each admitted write for its header
+  localparam int unsigned LONG_DEPTH = 2 ** $clog2(P_HDR_DEPTH);
+  localparam int unsigned LONG_W = $clog2(LONG_DEPTH);
+
+  logic [LONG_DEPTH-1:0] p_long_q;
+  logic p_hdr_long;
+
+  always_ff @(posedge wr_clk) begin
+    if (ing.p_admit) begin
+      p_long_q[p_admitted_q[LONG_W-1:0]] <= any_long;
+    end
+  end
+
+  assign p_hdr_long = p_long_q[p_headers_q[LONG_W-1:0]];
   assign np_real = send_np_hdr && np_route != ROUTE_LOCAL;
 
   always_comb begin
@@ -308,6 +335,9 @@ module bn_ord_fv
     hdr_in.hdr = '0;
     hdr_in.meta = '0;
     hdr_in.hdr[9:0] = {8'd0, any_len} + 10'd1;
+    if (send_p_hdr && p_hdr_long) begin
+      hdr_in.hdr[9:0] = 10'(MAX_BEATS * DW_PER_BEAT);
+    end
     hdr_in.hdr[18] = any_ido;
     hdr_in.hdr[63:48] = req_id({1'b0, any_req});
     hdr_in.meta.rid_hit = lookup_hit;
@@ -327,44 +357,57 @@ module bn_ord_fv
     end
   end
 
-  // Completions from bn_npt, one beat each, held until taken
+  // Completions from bn_npt, beat by beat, each held until taken. A long
+  // completion carries the largest payload, a short one a single beat.
   logic cpl_valid_q;
   logic cpl_data_q;
+  logic cpl_long_q;
   logic cpl_req_q;
   logic cpl_ido_q;
   logic cpl_ro_q;
   logic [1:0] cpl_len_q;
+  logic [BEAT_CNT_W-1:0] cpl_beat_q;
+  logic cpl_last;
   logic cpl_take;
+  logic cpl_done;
 
   // Beats offered while the write half is held are dropped, so none are offered
+  assign cpl_last = !cpl_long_q || cpl_beat_q == BEAT_CNT_W'(MAX_BEATS - 1);
   assign cpl_take = cpl_npt.valid && cpl_npt.ready;
+  assign cpl_done = cpl_take && cpl_last;
 
   always_ff @(posedge wr_clk) begin
     if (wr_rst) begin
       cpl_valid_q <= 1'b0;
       cpl_data_q <= 1'b0;
+      cpl_long_q <= 1'b0;
       cpl_req_q <= 1'b0;
       cpl_ido_q <= 1'b0;
       cpl_ro_q <= 1'b0;
       cpl_len_q <= '0;
-    end else if (!cpl_valid_q || cpl_take) begin
+      cpl_beat_q <= '0;
+    end else if (!cpl_valid_q || cpl_done) begin
       cpl_valid_q <= any_cpl && !stop_inputs;
       cpl_data_q <= any_cpl_data;
+      cpl_long_q <= any_cpl_data && any_long;
       cpl_req_q <= any_req;
       cpl_ido_q <= any_ido;
       cpl_ro_q <= any_ro;
       cpl_len_q <= any_len;
+      cpl_beat_q <= '0;
+    end else if (cpl_take) begin
+      cpl_beat_q <= cpl_beat_q + 1'b1;
     end
   end
 
-  // The ghost fields follow the live counts, bn_ord samples them when it takes the beat
+  // The ghost fields follow the live counts, bn_ord samples them at the first beat
   always_comb begin
     cpl_npt.valid = cpl_valid_q && !ing.peer_held;
     cpl_npt.hdr = '0;
     cpl_npt.hdr[31:24] = cpl_data_q ? 8'h4A : 8'h0A;
     cpl_npt.hdr[18] = cpl_ido_q;
     cpl_npt.hdr[13] = cpl_ro_q;
-    cpl_npt.hdr[9:0] = {8'd0, cpl_len_q} + 10'd1;
+    cpl_npt.hdr[9:0] = cpl_long_q ? 10'(MAX_BEATS * DW_PER_BEAT) : {8'd0, cpl_len_q} + 10'd1;
     cpl_npt.hdr[63:48] = req_id({1'b0, cpl_req_q});
     cpl_npt.meta = '0;
     cpl_npt.meta.cls = CLS_CPL;
@@ -373,10 +416,12 @@ module bn_ord_fv
     cpl_npt.meta.reg_data[2*SERIAL_W-1:SERIAL_W] = last_p_of_q[cpl_req_q];
     cpl_npt.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] = cpl_written_q;
     cpl_npt.data = '0;
-    cpl_npt.sop = 1'b1;
-    cpl_npt.eop = 1'b1;
+    cpl_npt.sop = cpl_beat_q == '0;
+    cpl_npt.eop = cpl_last;
     cpl_npt.dw_count = '0;
-    if (cpl_data_q) begin
+    if (cpl_long_q) begin
+      cpl_npt.dw_count = DW_CNT_W'(DW_PER_BEAT);
+    end else if (cpl_data_q) begin
       cpl_npt.dw_count = DW_CNT_W'(cpl_len_q) + 1'b1;
     end
   end
@@ -405,12 +450,13 @@ module bn_ord_fv
     end else begin
       p_admitted_q  <= p_admitted_q + SERIAL_W'(ing.p_admit);
       np_admitted_q <= np_admitted_q + SERIAL_W'(ing.np_admit);
-      beats_owed_q  <= beats_owed_q + SERIAL_W'(ing.p_admit) - SERIAL_W'(ing.beat_valid);
+      beats_owed_q  <= beats_owed_q + (ing.p_admit ? OWED_W'(admit_beats) : '0) -
+          OWED_W'(ing.beat_valid);
       p_headers_q   <= p_headers_q + SERIAL_W'(send_p_hdr);
       np_headers_q  <= np_headers_q + SERIAL_W'(send_np_hdr);
       p_written_q   <= p_written_q + SERIAL_W'(p_real);
       np_written_q  <= np_written_q + SERIAL_W'(np_real);
-      cpl_written_q <= cpl_written_q + SERIAL_W'(cpl_take);
+      cpl_written_q <= cpl_written_q + SERIAL_W'(cpl_done);
       if (p_real) begin
         last_p_of_q[any_req] <= p_written_q + 1'b1;
       end
@@ -471,7 +517,7 @@ module bn_ord_fv
         end else if (met(np_need_q[slot], p_gone_q)) begin
           np_met_q[slot] <= 1'b1;
         end
-        if (cpl_take && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
+        if (cpl_done && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
           cpl_need_q[slot] <= cpl_need;
           cpl_met_q[slot]  <= cpl_met;
         end else if (met(cpl_need_q[slot], p_gone_q)) begin
@@ -505,7 +551,7 @@ module bn_ord_fv
     end
   end
 
-  assign rd_contain = contain_q;
+  assign rd_contain = CONTAIN && contain_q;
 
   // Fairness: under containment refused reads, internal slots and posted
   // handoffs to bn_regs are always accepted, and in the hold task every output
@@ -526,6 +572,7 @@ module bn_ord_fv
   logic [SERIAL_W-1:0] p_out_count_q;
   logic [SERIAL_W-1:0] np_out_count_q;
   logic [SERIAL_W-1:0] cpl_out_count_q;
+  logic p_mid_q;
   logic p_out_take;
   logic np_out_take;
   logic np_refused;
@@ -547,7 +594,11 @@ module bn_ord_fv
       p_out_count_q <= '0;
       np_out_count_q <= '0;
       cpl_out_count_q <= '0;
+      p_mid_q <= 1'b0;
     end else begin
+      if (p_out.valid && p_out.ready) begin
+        p_mid_q <= !p_out.eop;
+      end
       tx_held_q <= tx_held_q + SERIAL_W'(p_out.valid && p_out.ready && p_out.eop) -
           SERIAL_W'(egr.p_sent);
       p_gone_q <= p_gone_q + SERIAL_W'(egr.p_sent) + SERIAL_W'(rd_drop);
@@ -571,15 +622,17 @@ module bn_ord_fv
     end
   end
 
-  // Posted writes in flight stay within the header queue, so the serial
-  // compares below never meet a wrapped count
+  // TLPs in flight stay within their queues, so the serial compares below
+  // never meet a wrapped count
   always_ff @(posedge rd_clk) begin
     if (check && CHECKS[0]) begin
       assert (p_written_q - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
-      assert (p_out_count_q - p_gone_q == tx_held_q);
+      assert (p_out_count_q - p_gone_q == tx_held_q + SERIAL_W'(p_mid_q));
     end
-    if (check && CHECKS[0] && !CONTAIN) begin
+    if (check && CHECKS[2] && !CONTAIN) begin
       assert (np_written_q - np_out_count_q <= SERIAL_W'(NP_DEPTH + 1));
+    end
+    if (check && CHECKS[3] && !CONTAIN) begin
       assert (cpl_written_q - cpl_out_count_q <= SERIAL_W'(CPL_HDR_DEPTH + 1));
     end
   end
@@ -690,45 +743,316 @@ module bn_ord_fv
     end
   end
 
-  // Traffic: every header queue full at once, and each class leaving
+  // Invariants for the induction runs, one clock and one reset at the start.
+  // Every count of bn_ord is one bit wider than its queue needs, which is too
+  // narrow to order two counts, so each is matched against a wider ghost count
+  // and the ghosts are ordered instead.
+  if (INDUCT) begin : g_induct
+    localparam int unsigned PH_IDX_W = $clog2(P_HDR_DEPTH);
+    localparam int unsigned PH_CW = $clog2(P_HDR_DEPTH) + 1;
+    localparam int unsigned P_ENTRY_W = HDR_W + $bits(bn_meta_t) + BEAT_CNT_W;
+    localparam logic [1:0] RUN = 2'b00;
+    localparam logic [1:0] STOP = 2'b01;
+
+    logic started;
+    logic both_ran_q;
+    logic [SERIAL_W-1:0] p_pub_q;
+    logic [1:0][SERIAL_W-1:0] p_pub_seen_q;
+    logic [SERIAL_W-1:0] p_fetched_q;
+    logic [SERIAL_W-1:0] p_freed_q;
+    logic [SERIAL_W-1:0] p_rel_count;
+    logic [2:0][SERIAL_W-1:0] p_rel_seen_q;
+    logic [SERIAL_W-1:0] p_queued;
+    logic [SERIAL_W-1:0] p_next;
+    logic p_walk_ok;
+    bn_meta_t p_entry_meta;
+    logic [P_ENTRY_W-1:0] p_entry;
+
+    initial begin
+      if (!ONE_CLOCK || HOLD || CONTAIN || 2 ** PH_IDX_W != P_HDR_DEPTH) begin
+        $error("bn_ord_fv: induction needs one clock and a power-of-two posted queue");
+      end
+    end
+
+    assign started = wr_start_q == 2'd3;
+
+    // Posted counts from the freed slot as the write half sees it up to
+    // admission, each at most a queue behind the next
+    localparam int unsigned P_CHAIN = 11;
+    logic [P_CHAIN-1:0][SERIAL_W-1:0] p_chain;
+
+    assign p_chain = {
+      p_admitted_q,
+      p_headers_q,
+      p_pub_q,
+      p_pub_seen_q[0],
+      p_pub_seen_q[1],
+      p_fetched_q,
+      p_freed_q,
+      p_rel_count,
+      p_rel_seen_q[0],
+      p_rel_seen_q[1],
+      p_rel_seen_q[2]
+    };
+    assign p_rel_count = both_ran_q ? p_freed_q - SERIAL_W'(dut.u_p_hdr_rel.pending_q) : '0;
+
+    // Ghost counts of publishing, fetching and freeing, and their copies as
+    // the far half sees them
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        both_ran_q <= 1'b0;
+        p_pub_q <= '0;
+        p_pub_seen_q <= '0;
+        p_fetched_q <= '0;
+        p_freed_q <= '0;
+        p_rel_seen_q <= '0;
+      end else begin
+        if (dut.wr_run && dut.rd_run) both_ran_q <= 1'b1;
+        p_pub_q <= p_pub_q + SERIAL_W'(dut.p_publish);
+        p_pub_seen_q <= {p_pub_seen_q[0], p_pub_q};
+        p_fetched_q <= p_fetched_q + SERIAL_W'(dut.rd_run && dut.p_hdr_re);
+        p_freed_q <= p_freed_q + (dut.rd_run ? SERIAL_W'(dut.p_hdr_release) : '0);
+        p_rel_seen_q <= {p_rel_seen_q[1:0], p_rel_count};
+      end
+    end
+
+    // Handshake at the start: a half that has left STOP has cleared its own
+    // counts, and a half ready or running has seen its peer leave STOP
+    always_comb begin
+      assert (wr_start_q == rd_start_q);
+      if (started && !both_ran_q) begin
+        assert (p_admitted_q == '0 && p_headers_q == '0 && p_written_q == '0);
+        assert (beats_owed_q == '0 && p_pub_q == '0 && p_fetched_q == '0 && p_freed_q == '0);
+        assert (p_pub_seen_q == '0 && p_rel_seen_q == '0);
+        assert (p_out_count_q == '0 && p_gone_q == '0 && tx_held_q == '0 && !p_mid_q);
+        assert (!p_out.valid && !dut.u_rd_p.head_valid_q && dut.u_rd_p.beat_num_q == '0);
+        if (dut.wr_state != STOP) begin
+          assert (dut.u_p_pub.count_q == '0 && dut.u_p_pub.pending_q == '0);
+          assert (dut.u_p_pub.gray_q == '0);
+        end
+        if (dut.rd_state != STOP) begin
+          assert (dut.u_p_hdr_rel.count_q == '0 && dut.u_p_hdr_rel.pending_q == '0);
+          assert (dut.u_p_hdr_rel.gray_q == '0);
+          assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0);
+          assert (dut.u_sent.gray_q == '0);
+        end
+        if (dut.rd_state == RUN || dut.rd_state == 2'b10) begin
+          assert (dut.wr_state != STOP);
+          assert (dut.u_p_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_p_pub_sync.u_sync.stage_q[1] == '0);
+        end
+        if (dut.wr_state == RUN || dut.wr_state == 2'b10) begin
+          assert (dut.rd_state != STOP);
+          assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
+        end
+      end
+      if (started && both_ran_q) begin
+        // Each half sees its peer ready or running, never stopped or clearing
+        assert (dut.wr_run && dut.rd_run);
+        assert (!dut.u_hold_wr.u_sync_peer.stage_q[0][0] && !dut.u_hold_wr.peer_sync[0]);
+        assert (!dut.u_hold_rd.u_sync_peer.stage_q[0][0] && !dut.u_hold_rd.peer_sync[0]);
+      end
+    end
+
+    // Posted write half and the crossing against the ghost counts
+    always_comb begin
+      if (started && both_ran_q) begin
+        for (int link = 0; link < P_CHAIN - 1; link++) begin
+          assert (p_chain[link+1] - p_chain[link] <= SERIAL_W'(P_HDR_DEPTH));
+          assert (p_chain[P_CHAIN-1] - p_chain[link] <= SERIAL_W'(P_HDR_DEPTH));
+        end
+
+        assert (dut.u_wr.p_open_q == PH_CW'(p_admitted_q - p_headers_q));
+        assert (dut.u_wr.hdr_count_q == PH_CW'(p_headers_q));
+        assert (dut.u_wr.pub_count_q == PH_CW'(p_pub_q));
+        assert (dut.u_wr.admit_idx_q == p_admitted_q[PH_IDX_W-1:0]);
+        assert (dut.u_wr.hdr_idx_q == p_headers_q[PH_IDX_W-1:0]);
+        assert (dut.u_wr.pub_idx_q == p_pub_q[PH_IDX_W-1:0]);
+        assert (dut.u_ido.p_count_q == p_written_q);
+        assert (dut.u_wr.p_hdr_rel_q == PH_CW'(p_rel_seen_q[2]));
+        assert (dut.u_wr.p_hdr_used_q == PH_CW'(p_admitted_q - p_rel_seen_q[2]));
+
+        assert (dut.u_p_pub.count_q == PH_CW'(p_pub_q));
+        assert (dut.u_p_pub.pending_q == '0);
+        assert (dut.u_p_pub.gray_q == (dut.u_p_pub.count_q ^ (dut.u_p_pub.count_q >> 1)));
+        assert (dut.p_published_rd == PH_CW'(p_pub_seen_q[1]));
+        assert (dut.u_rd_p.fetched_q == PH_CW'(p_fetched_q));
+        assert (dut.u_p_hdr_rel.count_q == PH_CW'(p_rel_count));
+        assert (dut.u_p_hdr_rel.pending_q <= PH_CW'(2));
+        assert (dut.u_p_hdr_rel.gray_q ==
+                (dut.u_p_hdr_rel.count_q ^ (dut.u_p_hdr_rel.count_q >> 1)));
+        assert (dut.p_hdr_released_wr == PH_CW'(p_rel_seen_q[1]));
+        assert (p_rel_count - p_rel_seen_q[0] <= SERIAL_W'(2));
+        assert (dut.u_sent.count_q == dut.u_rd_p.sent_q);
+        assert (dut.u_sent.pending_q == '0);
+        assert (dut.u_sent.gray_q == (dut.u_sent.count_q ^ (dut.u_sent.count_q >> 1)));
+      end
+    end
+
+    // Posted read half: walk the queue from the output stage to the newest
+    // entry, each serial number one past the last real write before it
+    assign p_queued = p_headers_q - p_fetched_q;
+
+    always_comb begin
+      p_walk_ok = 1'b1;
+      p_entry = '0;
+      p_entry_meta = '0;
+      p_next = p_out_count_q + SERIAL_W'(p_out.valid && p_out.sop);
+      if (dut.u_rd_p.head_valid_q) begin
+        if (dut.u_rd_p.head_meta.reg_data[SERIAL_W-1:0] !=
+            p_next - SERIAL_W'(dut.u_rd_p.beat_num_q != '0)) begin
+          p_walk_ok = 1'b0;
+        end
+        p_next = dut.u_rd_p.head_meta.reg_data[SERIAL_W-1:0] + SERIAL_W'(dut.u_rd_p.head_real);
+      end else if (dut.u_rd_p.beat_num_q != '0) begin
+        p_walk_ok = 1'b0;
+      end
+      for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
+        if (SERIAL_W'(index) < p_queued) begin
+          p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+          p_entry_meta = p_entry[HDR_W+:$bits(bn_meta_t)];
+          if (p_entry_meta.reg_data[SERIAL_W-1:0] != p_next) p_walk_ok = 1'b0;
+          if (p_entry_meta.route == ROUTE_FWD || p_entry_meta.route == ROUTE_INT) begin
+            p_next = p_next + 1'b1;
+          end
+        end
+      end
+      if (p_next != p_written_q) p_walk_ok = 1'b0;
+    end
+
+    always_comb begin
+      if (started && both_ran_q) begin
+        assert (dut.u_rd_p.hdr_idx_q == p_fetched_q[PH_IDX_W-1:0]);
+        assert (p_walk_ok);
+        if (p_out.valid) begin
+          assert (p_out.meta.reg_data[SERIAL_W-1:0] ==
+                  p_out_count_q - SERIAL_W'(!p_out.sop));
+        end
+        assert (p_mid_q == (p_out.valid ? !p_out.sop : dut.u_rd_p.beat_num_q != '0));
+        assert (p_written_q - p_out_count_q <= SERIAL_W'(P_HDR_DEPTH));
+        assert (p_out_count_q - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+        assert (tx_held_q <= SERIAL_W'(P_HDR_DEPTH));
+        if (p_out.valid) begin
+          assert (p_out.eop == (dut.u_rd_p.beat_num_q == '0));
+        end
+        if (p_out.valid && !p_out.eop) begin
+          assert (p_out.sop == (dut.u_rd_p.beat_num_q == BEAT_CNT_W'(1)));
+        end
+        if (dut.u_rd_p.beat_num_q != '0) begin
+          assert (dut.u_rd_p.head_valid_q && dut.u_rd_p.head_real);
+          assert (dut.u_rd_p.beat_num_q < dut.u_rd_p.head_out_beats);
+        end
+        assert (dut.u_rd_p.sent_q == p_gone_q);
+        assert (p_fetched_q - p_freed_q == SERIAL_W'(dut.u_rd_p.head_valid_q) +
+                SERIAL_W'(dut.u_rd_p.unsent_q) - SERIAL_W'(dut.u_rd_p.beat_num_q != '0));
+        assert (dut.u_rd_p.unsent_q ==
+                PH_CW'(tx_held_q) + PH_CW'(p_out.valid || dut.u_rd_p.beat_num_q != '0));
+      end
+    end
+  end
+
+  // Traffic: every queue full, every pointer and count wrapped and at least a
+  // full serial space of each class gone
   if (COVER) begin : g_cover
+    localparam int unsigned WR_WRAPS = 12;
+    localparam int unsigned RD_WRAPS = 17;
+
     logic p_full_q;
     logic np_full_q;
     logic cpl_full_q;
-    logic [1:0] p_gone_total_q;
-    logic np_left_q;
-    logic cpl_left_q;
+    logic p_data_full_q;
+    logic cpl_data_full_q;
+    logic [WR_WRAPS-1:0][7:0] wr_value;
+    logic [WR_WRAPS-1:0][7:0] wr_prev_q;
+    logic [WR_WRAPS-1:0] wr_wrapped_q;
+    logic [RD_WRAPS-1:0][7:0] rd_value;
+    logic [RD_WRAPS-1:0][7:0] rd_prev_q;
+    logic [RD_WRAPS-1:0] rd_wrapped_q;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
-        p_full_q   <= 1'b0;
-        np_full_q  <= 1'b0;
+        p_full_q <= 1'b0;
+        np_full_q <= 1'b0;
         cpl_full_q <= 1'b0;
+        p_data_full_q <= 1'b0;
+        cpl_data_full_q <= 1'b0;
       end else begin
         if (int'(dut.u_wr.p_hdr_used_q) == int'(P_HDR_DEPTH)) p_full_q <= 1'b1;
         if (int'(dut.u_wr.np_used_q) == int'(NP_DEPTH)) np_full_q <= 1'b1;
         if (int'(dut.u_wr_cpl.hdr_used_q) == int'(CPL_HDR_DEPTH)) cpl_full_q <= 1'b1;
+        if (int'(dut.u_wr.p_beat_used_q) == int'(P_DATA_BEATS)) p_data_full_q <= 1'b1;
+        if (int'(dut.u_wr_cpl.beat_used_q) == int'(CPL_DATA_BEATS)) cpl_data_full_q <= 1'b1;
+      end
+    end
+
+    // Write half pointers, counts and serial numbers
+    assign wr_value = {
+      8'(dut.u_wr.hdr_count_q),
+      8'(dut.u_wr.data_idx_q),
+      8'(dut.u_wr.np_idx_q),
+      8'(dut.u_ido.p_count_q),
+      8'(dut.u_wr_cpl.hdr_idx_q),
+      8'(dut.u_wr_cpl.data_idx_q),
+      8'(dut.u_p_pub.count_q),
+      8'(dut.u_np_pub.count_q),
+      8'(dut.u_cpl_pub.count_q),
+      8'(p_written_q),
+      8'(np_written_q),
+      8'(cpl_written_q)
+    };
+
+    // Read half pointers, counts and the counts of TLPs gone
+    assign rd_value = {
+      8'(dut.u_rd_p.fetched_q),
+      8'(dut.u_rd_p.data_idx_q),
+      8'(dut.u_rd_p.sent_q),
+      8'(dut.u_rd_np.fetched_q),
+      8'(dut.u_rd_cpl.fetched_q),
+      8'(dut.u_rd_cpl.data_idx_q),
+      8'(dut.u_np_clr.requested_q),
+      8'(dut.u_cpl_clr.requested_q),
+      8'(dut.u_p_hdr_rel.count_q),
+      8'(dut.u_p_beat_rel.count_q),
+      8'(dut.u_np_rel.count_q),
+      8'(dut.u_cpl_hdr_rel.count_q),
+      8'(dut.u_cpl_beat_rel.count_q),
+      8'(dut.u_sent.count_q),
+      8'(p_out_count_q),
+      8'(np_out_count_q),
+      8'(cpl_out_count_q)
+    };
+
+    // Each of these only counts up, so a smaller value means it wrapped
+    always_ff @(posedge wr_clk) begin
+      wr_prev_q <= wr_value;
+      if (wr_rst || !dut.wr_run) begin
+        wr_wrapped_q <= '0;
+      end else begin
+        for (int index = 0; index < int'(WR_WRAPS); index++) begin
+          if (wr_value[index] < wr_prev_q[index]) wr_wrapped_q[index] <= 1'b1;
+        end
       end
     end
 
     always_ff @(posedge rd_clk) begin
-      if (rd_rst) begin
-        p_gone_total_q <= '0;
-        np_left_q <= 1'b0;
-        cpl_left_q <= 1'b0;
+      rd_prev_q <= rd_value;
+      if (rd_rst || !dut.rd_run) begin
+        rd_wrapped_q <= '0;
       end else begin
-        if (p_gone_total_q != 2'd2 && (egr.p_sent || rd_drop)) begin
-          p_gone_total_q <= p_gone_total_q + 1'b1;
+        for (int index = 0; index < int'(RD_WRAPS); index++) begin
+          if (rd_value[index] < rd_prev_q[index]) rd_wrapped_q[index] <= 1'b1;
         end
-        if (np_out_take) np_left_q <= 1'b1;
-        if (cpl_out_take) cpl_left_q <= 1'b1;
       end
     end
 
     always_ff @(posedge rd_clk) begin
       if (!rd_rst) begin
         cover (p_full_q && np_full_q && cpl_full_q);
-        cover (p_gone_total_q == 2'd2 && np_left_q && cpl_left_q);
+        cover (p_data_full_q && cpl_data_full_q);
+        cover (&wr_wrapped_q && &rd_wrapped_q);
       end
     end
   end
