@@ -816,10 +816,67 @@ module bn_ord_fv
       end
     end
 
-    // Handshake at the start: a half that has left STOP has cleared its own
-    // counts, and a half ready or running has seen its peer leave STOP
+    // Start-up schedule. With one clock and one reset both handshakes run the
+    // same way every time, so each step is pinned by its cycle count after
+    // reset. The steps were read from a cover trace, and the base case fails
+    // if the handshake changes.
+    localparam logic [1:0] READY = 2'b10;
+    localparam logic [1:0] CLEAR = 2'b11;
+    localparam int unsigned BOOT_RUN = 16;
+
+    /* verilator lint_off PROCASSINIT */
+    logic [4:0] boot_q = '0;
+    /* verilator lint_on PROCASSINIT */
+    logic [4:0] boot_step;
+    logic [1:0] wr_boot_state;
+    logic [1:0] rd_boot_state;
+    logic [1:0][1:0] wr_state_seen_q;
+    logic [1:0][1:0] rd_state_seen_q;
+
+    always_ff @(posedge wr_clk) begin
+      if (boot_q != 5'h1F) boot_q <= boot_q + 1'b1;
+    end
+
+    // Follow each half's state as its peer's synchronizer sees it
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        rd_state_seen_q <= {RUN, RUN};
+        wr_state_seen_q <= {RUN, RUN};
+      end else begin
+        rd_state_seen_q <= {rd_state_seen_q[0], dut.rd_state};
+        wr_state_seen_q <= {wr_state_seen_q[0], dut.wr_state};
+      end
+    end
+
+    always_comb begin
+      boot_step = boot_q - 5'd3;
+      if (boot_step < 5'd3) wr_boot_state = STOP;
+      else if (boot_step < 5'd12) wr_boot_state = CLEAR;
+      else if (boot_step < 5'd13) wr_boot_state = READY;
+      else wr_boot_state = RUN;
+      if (boot_step < 5'd3) rd_boot_state = STOP;
+      else if (boot_step < 5'd8) rd_boot_state = CLEAR;
+      else if (boot_step < 5'd15) rd_boot_state = READY;
+      else rd_boot_state = RUN;
+    end
+
     always_comb begin
       assert (wr_start_q == rd_start_q);
+      assert (wr_start_q == ((boot_q < 5'd3) ? 2'(boot_q) : 2'd3));
+      if (started) begin
+        assert (both_ran_q == (boot_step >= 5'(BOOT_RUN)));
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[0] == rd_state_seen_q[0]);
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[1] == rd_state_seen_q[1]);
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[0] == wr_state_seen_q[0]);
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[1] == wr_state_seen_q[1]);
+        assert (dut.wr_state == wr_boot_state && dut.rd_state == rd_boot_state);
+        if (boot_step < 5'(BOOT_RUN)) begin
+          assert (dut.u_hold_wr.settle_q == ((boot_step < 5'd3) ? 4'd0 :
+                  (boot_step < 5'd11) ? 4'(boot_step - 5'd3) : 4'd8));
+          assert (dut.u_hold_rd.settle_q == ((boot_step < 5'd3) ? 3'd0 :
+                  (boot_step < 5'd7) ? 3'(boot_step - 5'd3) : 3'd4));
+        end
+      end
       if (started && !both_ran_q) begin
         assert (p_admitted_q == '0 && p_headers_q == '0 && p_written_q == '0);
         assert (beats_owed_q == '0 && p_pub_q == '0 && p_fetched_q == '0 && p_freed_q == '0);
@@ -836,24 +893,18 @@ module bn_ord_fv
           assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0);
           assert (dut.u_sent.gray_q == '0);
         end
-        if (dut.rd_state == RUN || dut.rd_state == 2'b10) begin
+        if (dut.rd_state == RUN || dut.rd_state == READY) begin
           assert (dut.wr_state != STOP);
           assert (dut.u_p_pub_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_p_pub_sync.u_sync.stage_q[1] == '0);
         end
-        if (dut.wr_state == RUN || dut.wr_state == 2'b10) begin
+        if (dut.wr_state == RUN || dut.wr_state == READY) begin
           assert (dut.rd_state != STOP);
           assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
           assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
         end
-      end
-      if (started && both_ran_q) begin
-        // Each half sees its peer ready or running, never stopped or clearing
-        assert (dut.wr_run && dut.rd_run);
-        assert (!dut.u_hold_wr.u_sync_peer.stage_q[0][0] && !dut.u_hold_wr.peer_sync[0]);
-        assert (!dut.u_hold_rd.u_sync_peer.stage_q[0][0] && !dut.u_hold_rd.peer_sync[0]);
       end
     end
 
