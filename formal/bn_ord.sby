@@ -6,6 +6,7 @@ stopped_clock
 contain
 hold
 p_prove
+p_wait
 
 [options]
 cover: mode cover
@@ -25,10 +26,12 @@ hold: mode bmc
 hold: depth 40
 p_prove: mode prove
 p_prove: depth 6
+p_wait: mode prove
 
 [engines]
 cover: smtbmc --nomem bitwuzla
 p_prove: smtbmc yices
+p_wait: abc pdr
 one_clock: abc bmc3
 two_clock: abc bmc3
 stopped_clock: abc bmc3
@@ -43,6 +46,7 @@ stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNT
 contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 p_prove: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
+p_wait: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=17 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]

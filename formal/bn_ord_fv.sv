@@ -314,20 +314,22 @@ module bn_ord_fv
 
   assign p_real  = send_p_hdr && p_route != ROUTE_DROP;
 
-  // Remember the size of each admitted write for its header
-  localparam int unsigned LONG_DEPTH = 2 ** $clog2(P_HDR_DEPTH);
-  localparam int unsigned LONG_W = $clog2(LONG_DEPTH);
+  // Remember the beats of each admitted write for its header
+  localparam int unsigned SLOTS = 2 ** $clog2(P_HDR_DEPTH);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic [LONG_DEPTH-1:0] p_long_q;
+  logic [SLOTS-1:0][BEAT_CNT_W-1:0] p_beats_q;
   logic p_hdr_long;
 
   always_ff @(posedge wr_clk) begin
-    if (ing.p_admit) begin
-      p_long_q[p_admitted_q[LONG_W-1:0]] <= any_long;
+    if (wr_rst) begin
+      p_beats_q <= '0;
+    end else if (ing.p_admit) begin
+      p_beats_q[p_admitted_q[SLOT_W-1:0]] <= admit_beats;
     end
   end
 
-  assign p_hdr_long = p_long_q[p_headers_q[LONG_W-1:0]];
+  assign p_hdr_long = p_beats_q[p_headers_q[SLOT_W-1:0]] != BEAT_CNT_W'(1);
   assign np_real = send_np_hdr && np_route != ROUTE_LOCAL;
 
   always_comb begin
@@ -672,16 +674,20 @@ module bn_ord_fv
     end
   end
 
-  // A posted write with a free output never waits, whatever the NP queue does
+  // A posted write with a free output never waits, whatever the NP queue does.
+  // Count the cycles in a row in which a written P has not left although the
+  // output is free and nothing is owed at the ingress. A P stalled for good
+  // still trips the count, because the posted queue fills and admission stops.
   logic [3:0] p_wait_q;
 
   always_ff @(posedge rd_clk) begin
     if (rd_rst) begin
       p_wait_q <= '0;
-    end else if (p_out_take || rd_drop || !p_out.ready || p_out.valid) begin
+    end else if (p_out_take || rd_drop || !p_out.ready || p_out.valid ||
+                 p_out_count_q == p_written_q || p_headers_q != p_admitted_q ||
+                 beats_owed_q != '0) begin
       p_wait_q <= '0;
-    end else if (p_out_count_q != p_written_q && p_headers_q == p_admitted_q &&
-                 beats_owed_q == '0 && p_wait_q != 4'hF) begin
+    end else if (p_wait_q != 4'hF) begin
       p_wait_q <= p_wait_q + 1'b1;
     end
   end
@@ -816,6 +822,79 @@ module bn_ord_fv
       end
     end
 
+    // Posted beats admitted and freed, and the freed count as the write half
+    // sees it
+    localparam int unsigned PD_CW = $clog2(P_DATA_BEATS) + 1;
+
+    logic [PD_CW-1:0] p_beats_in_q;
+    logic [PD_CW-1:0] p_beats_freed_q;
+    logic [2:0][PD_CW-1:0] p_beat_seen_q;
+    logic [PD_CW-1:0] p_beats_queued;
+    logic [6:0][PD_CW-1:0] p_beat_chain;
+
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        p_beats_in_q <= '0;
+        p_beats_freed_q <= '0;
+        p_beat_seen_q <= '0;
+      end else begin
+        p_beats_in_q <= p_beats_in_q + (ing.p_admit ? PD_CW'(admit_beats) : '0);
+        p_beats_freed_q <= p_beats_freed_q + (dut.rd_run ? PD_CW'(dut.p_beat_release) : '0);
+        p_beat_seen_q <= {p_beat_seen_q[1:0], both_ran_q ? dut.u_p_beat_rel.count_q : '0};
+      end
+    end
+
+    // Beats of the writes from the head onward, less those the head has read
+    always_comb begin
+      p_beats_queued = '0;
+      for (int index = 0; index <= int'(P_HDR_DEPTH); index++) begin
+        if (SERIAL_W'(index) < p_admitted_q - p_fetched_q + SERIAL_W'(dut.u_rd_p.head_valid_q)) begin
+          p_beats_queued += PD_CW'(p_beats_q[SLOT_W'(p_fetched_q) - SLOT_W'(dut.u_rd_p.head_valid_q) +
+                                              SLOT_W'(index)]);
+        end
+      end
+      if (dut.u_rd_p.head_valid_q) p_beats_queued -= PD_CW'(dut.u_rd_p.beat_num_q);
+    end
+
+    // Every write from the head onward has a payload
+    always_comb begin
+      if (started && both_ran_q) begin
+        for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
+          if (SERIAL_W'(index) < p_admitted_q - p_fetched_q + SERIAL_W'(dut.u_rd_p.head_valid_q)) begin
+            assert (p_beats_q[SLOT_W'(p_fetched_q) - SLOT_W'(dut.u_rd_p.head_valid_q) +
+                              SLOT_W'(index)] != '0);
+          end
+        end
+      end
+    end
+
+    assign p_beat_chain = {
+      p_beats_in_q,
+      p_beats_freed_q,
+      dut.u_p_beat_rel.count_q,
+      p_beat_seen_q[0],
+      p_beat_seen_q[1],
+      p_beat_seen_q[2],
+      p_beats_in_q - PD_CW'(P_DATA_BEATS)
+    };
+
+    always_comb begin
+      if (started && both_ran_q) begin
+        for (int link = 0; link < 6; link++) begin
+          assert (p_beat_chain[link+1] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
+          assert (p_beat_chain[6] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
+        end
+        assert (p_beats_in_q - p_beats_freed_q == p_beats_queued);
+        assert (dut.u_p_beat_rel.count_q + dut.u_p_beat_rel.pending_q == p_beats_freed_q);
+        assert (dut.u_p_beat_rel.gray_q ==
+                (dut.u_p_beat_rel.count_q ^ (dut.u_p_beat_rel.count_q >> 1)));
+        assert (dut.p_beat_released_wr == p_beat_seen_q[1]);
+        assert (dut.u_wr.p_beat_rel_q == p_beat_seen_q[2]);
+        assert (dut.u_wr.p_beat_used_q == p_beats_in_q - p_beat_seen_q[2]);
+        assert (dut.u_wr.quiet_q == '0);
+      end
+    end
+
     // Start-up schedule. With one clock and one reset both handshakes run the
     // same way every time, so each step is pinned by its cycle count after
     // reset. The steps were read from a cover trace, and the base case fails
@@ -881,6 +960,7 @@ module bn_ord_fv
         assert (p_admitted_q == '0 && p_headers_q == '0 && p_written_q == '0);
         assert (beats_owed_q == '0 && p_pub_q == '0 && p_fetched_q == '0 && p_freed_q == '0);
         assert (p_pub_seen_q == '0 && p_rel_seen_q == '0);
+        assert (p_beats_in_q == '0 && p_beats_freed_q == '0 && p_beat_seen_q == '0);
         assert (p_out_count_q == '0 && p_gone_q == '0 && tx_held_q == '0 && !p_mid_q);
         assert (!p_out.valid && !dut.u_rd_p.head_valid_q && dut.u_rd_p.beat_num_q == '0);
         if (dut.wr_state != STOP) begin
@@ -892,6 +972,8 @@ module bn_ord_fv
           assert (dut.u_p_hdr_rel.gray_q == '0);
           assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0);
           assert (dut.u_sent.gray_q == '0);
+          assert (dut.u_p_beat_rel.count_q == '0 && dut.u_p_beat_rel.pending_q == '0);
+          assert (dut.u_p_beat_rel.gray_q == '0);
         end
         if (dut.rd_state == RUN || dut.rd_state == READY) begin
           assert (dut.wr_state != STOP);
@@ -904,6 +986,8 @@ module bn_ord_fv
           assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
           assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
         end
       end
     end
@@ -943,6 +1027,42 @@ module bn_ord_fv
       end
     end
 
+    // Infinite credits read as all ones once the read half is out of reset
+    always_comb begin
+      if (started && both_ran_q) begin
+        assert (egr.ph_avail == '1 && egr.pd_avail == '1);
+        assert (egr.nph_avail == '1 && egr.npd_avail == '1);
+        assert (egr.cplh_avail == '1 && egr.cpld_avail == '1);
+      end
+    end
+
+    // Posted beats: the admitted beats of every unpublished write are either
+    // written and not yet published or still owed by the ingress
+    int unsigned p_unpub_beats;
+
+    always_comb begin
+      p_unpub_beats = 0;
+      for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
+        if (SERIAL_W'(index) < p_admitted_q - p_pub_q) begin
+          p_unpub_beats += int'(p_beats_q[SLOT_W'(p_pub_q) + SLOT_W'(index)]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (started) begin
+        for (int slot = 0; slot < int'(P_HDR_DEPTH); slot++) begin
+          assert (dut.u_wr.admit_beats_q[slot] == p_beats_q[slot]);
+          assert (p_beats_q[slot] == '0 || p_beats_q[slot] == BEAT_CNT_W'(1) ||
+                  p_beats_q[slot] == BEAT_CNT_W'(MAX_BEATS));
+        end
+        assert (int'(dut.u_wr.beats_unpub_q) + int'(beats_owed_q) == p_unpub_beats);
+      end
+      if (started && both_ran_q && dut.u_rd_p.head_valid_q) begin
+        assert (dut.u_rd_p.head_beats == p_beats_q[SLOT_W'(p_fetched_q - 1'b1)]);
+      end
+    end
+
     // Posted read half: walk the queue from the output stage to the newest
     // entry, each serial number one past the last real write before it
     assign p_queued = p_headers_q - p_fetched_q;
@@ -965,6 +1085,10 @@ module bn_ord_fv
         if (SERIAL_W'(index) < p_queued) begin
           p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
           p_entry_meta = p_entry[HDR_W+:$bits(bn_meta_t)];
+          if (p_entry[P_ENTRY_W-1-:BEAT_CNT_W] !=
+              p_beats_q[SLOT_W'(p_fetched_q) + SLOT_W'(index)]) begin
+            p_walk_ok = 1'b0;
+          end
           if (p_entry_meta.reg_data[SERIAL_W-1:0] != p_next) p_walk_ok = 1'b0;
           if (p_entry_meta.route == ROUTE_FWD || p_entry_meta.route == ROUTE_INT) begin
             p_next = p_next + 1'b1;
@@ -1005,23 +1129,29 @@ module bn_ord_fv
     end
   end
 
-  // Traffic: every queue full, every pointer and count wrapped and at least a
-  // full serial space of each class gone
+  // Traffic: every queue full, and every pointer, crossing count and sequence
+  // number of each class wrapped with TLPs of that class leaving
   if (COVER) begin : g_cover
-    localparam int unsigned WR_WRAPS = 12;
-    localparam int unsigned RD_WRAPS = 17;
+    localparam int unsigned P_WRAPS = 13;
+    localparam int unsigned NP_WRAPS = 5;
+    localparam int unsigned CPL_WRAPS = 8;
 
     logic p_full_q;
     logic np_full_q;
     logic cpl_full_q;
     logic p_data_full_q;
     logic cpl_data_full_q;
-    logic [WR_WRAPS-1:0][7:0] wr_value;
-    logic [WR_WRAPS-1:0][7:0] wr_prev_q;
-    logic [WR_WRAPS-1:0] wr_wrapped_q;
-    logic [RD_WRAPS-1:0][7:0] rd_value;
-    logic [RD_WRAPS-1:0][7:0] rd_prev_q;
-    logic [RD_WRAPS-1:0] rd_wrapped_q;
+    logic [P_WRAPS-1:0][7:0] p_value;
+    logic [P_WRAPS-1:0][7:0] p_prev_q;
+    logic [P_WRAPS-1:0] p_wrapped_q;
+    logic [NP_WRAPS-1:0][7:0] np_value;
+    logic [NP_WRAPS-1:0][7:0] np_prev_q;
+    logic [NP_WRAPS-1:0] np_wrapped_q;
+    logic [CPL_WRAPS-1:0][7:0] cpl_value;
+    logic [CPL_WRAPS-1:0][7:0] cpl_prev_q;
+    logic [CPL_WRAPS-1:0] cpl_wrapped_q;
+    logic [3:0] np_left_q;
+    logic [3:0] cpl_left_q;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
@@ -1039,63 +1169,74 @@ module bn_ord_fv
       end
     end
 
-    // Write half pointers, counts and serial numbers
-    assign wr_value = {
+    // Posted pointers, crossing counts and sequence numbers in both halves.
+    // The read-half values are sampled in the write clock, which is the same
+    // clock here.
+    assign p_value = {
       8'(dut.u_wr.hdr_count_q),
       8'(dut.u_wr.data_idx_q),
-      8'(dut.u_wr.np_idx_q),
       8'(dut.u_ido.p_count_q),
-      8'(dut.u_wr_cpl.hdr_idx_q),
-      8'(dut.u_wr_cpl.data_idx_q),
       8'(dut.u_p_pub.count_q),
-      8'(dut.u_np_pub.count_q),
-      8'(dut.u_cpl_pub.count_q),
-      8'(p_written_q),
-      8'(np_written_q),
-      8'(cpl_written_q)
-    };
-
-    // Read half pointers, counts and the counts of TLPs gone
-    assign rd_value = {
       8'(dut.u_rd_p.fetched_q),
       8'(dut.u_rd_p.data_idx_q),
       8'(dut.u_rd_p.sent_q),
-      8'(dut.u_rd_np.fetched_q),
-      8'(dut.u_rd_cpl.fetched_q),
-      8'(dut.u_rd_cpl.data_idx_q),
-      8'(dut.u_np_clr.requested_q),
-      8'(dut.u_cpl_clr.requested_q),
       8'(dut.u_p_hdr_rel.count_q),
       8'(dut.u_p_beat_rel.count_q),
-      8'(dut.u_np_rel.count_q),
-      8'(dut.u_cpl_hdr_rel.count_q),
-      8'(dut.u_cpl_beat_rel.count_q),
       8'(dut.u_sent.count_q),
-      8'(p_out_count_q),
-      8'(np_out_count_q),
-      8'(cpl_out_count_q)
+      8'(dut.u_wr.p_hdr_rel_q),
+      8'(dut.u_wr.p_beat_rel_q),
+      8'(dut.sent_wr)
+    };
+
+    assign np_value = {
+      8'(dut.u_wr.np_idx_q),
+      8'(dut.u_np_pub.count_q),
+      8'(dut.u_rd_np.fetched_q),
+      8'(dut.u_np_clr.requested_q),
+      8'(dut.u_np_rel.count_q)
+    };
+
+    assign cpl_value = {
+      8'(dut.u_wr_cpl.hdr_idx_q),
+      8'(dut.u_wr_cpl.data_idx_q),
+      8'(dut.u_cpl_pub.count_q),
+      8'(dut.u_rd_cpl.fetched_q),
+      8'(dut.u_rd_cpl.data_idx_q),
+      8'(dut.u_cpl_clr.requested_q),
+      8'(dut.u_cpl_hdr_rel.count_q),
+      8'(dut.u_cpl_beat_rel.count_q)
     };
 
     // Each of these only counts up, so a smaller value means it wrapped
     always_ff @(posedge wr_clk) begin
-      wr_prev_q <= wr_value;
-      if (wr_rst || !dut.wr_run) begin
-        wr_wrapped_q <= '0;
+      p_prev_q <= p_value;
+      np_prev_q <= np_value;
+      cpl_prev_q <= cpl_value;
+      if (wr_rst || rd_rst || !dut.wr_run || !dut.rd_run) begin
+        p_wrapped_q <= '0;
+        np_wrapped_q <= '0;
+        cpl_wrapped_q <= '0;
       end else begin
-        for (int index = 0; index < int'(WR_WRAPS); index++) begin
-          if (wr_value[index] < wr_prev_q[index]) wr_wrapped_q[index] <= 1'b1;
+        for (int index = 0; index < int'(P_WRAPS); index++) begin
+          if (p_value[index] < p_prev_q[index]) p_wrapped_q[index] <= 1'b1;
+        end
+        for (int index = 0; index < int'(NP_WRAPS); index++) begin
+          if (np_value[index] < np_prev_q[index]) np_wrapped_q[index] <= 1'b1;
+        end
+        for (int index = 0; index < int'(CPL_WRAPS); index++) begin
+          if (cpl_value[index] < cpl_prev_q[index]) cpl_wrapped_q[index] <= 1'b1;
         end
       end
     end
 
+    // Count NP and Cpl leaving up to a handful
     always_ff @(posedge rd_clk) begin
-      rd_prev_q <= rd_value;
-      if (rd_rst || !dut.rd_run) begin
-        rd_wrapped_q <= '0;
+      if (rd_rst) begin
+        np_left_q <= '0;
+        cpl_left_q <= '0;
       end else begin
-        for (int index = 0; index < int'(RD_WRAPS); index++) begin
-          if (rd_value[index] < rd_prev_q[index]) rd_wrapped_q[index] <= 1'b1;
-        end
+        if (np_out_take && np_left_q != 4'hF) np_left_q <= np_left_q + 1'b1;
+        if (cpl_out_take && cpl_left_q != 4'hF) cpl_left_q <= cpl_left_q + 1'b1;
       end
     end
 
@@ -1103,7 +1244,9 @@ module bn_ord_fv
       if (!rd_rst) begin
         cover (p_full_q && np_full_q && cpl_full_q);
         cover (p_data_full_q && cpl_data_full_q);
-        cover (&wr_wrapped_q && &rd_wrapped_q);
+        cover (&p_wrapped_q);
+        cover (&np_wrapped_q && np_left_q >= 4'd4);
+        cover (&cpl_wrapped_q && cpl_left_q >= 4'd4);
       end
     end
   end
