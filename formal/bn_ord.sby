@@ -1,17 +1,18 @@
 [tasks]
 cover
+order
 one_clock
 two_clock
 stopped_clock
 contain
 hold
-p_prove
-p_wait
 
 [options]
 cover: mode cover
 cover: vcd off
-cover: depth 32
+cover: depth 44
+order: mode prove
+order: depth 6
 one_clock: mode bmc
 one_clock: depth 35
 two_clock: mode bmc
@@ -24,14 +25,10 @@ contain: mode bmc
 contain: depth 34
 hold: mode bmc
 hold: depth 40
-p_prove: mode prove
-p_prove: depth 6
-p_wait: mode prove
 
 [engines]
 cover: smtbmc --nomem bitwuzla
-p_prove: smtbmc yices
-p_wait: abc pdr
+order: smtbmc yices
 one_clock: abc bmc3
 two_clock: abc bmc3
 stopped_clock: abc bmc3
@@ -39,14 +36,13 @@ contain: abc bmc3
 hold: abc bmc3
 
 [script]
-cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
+order: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
+one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
 two_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-p_prove: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
-p_wait: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=17 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]

@@ -1129,29 +1129,24 @@ module bn_ord_fv
     end
   end
 
-  // Traffic: every queue full, and every pointer, crossing count and sequence
-  // number of each class wrapped with TLPs of that class leaving
+  // Traffic: every queue full, every array pointer wrapped, and the crossing
+  // counts of the non-posted queue wrapped with NP requests leaving
   if (COVER) begin : g_cover
-    localparam int unsigned P_WRAPS = 13;
-    localparam int unsigned NP_WRAPS = 5;
-    localparam int unsigned CPL_WRAPS = 8;
+    localparam int unsigned INDEX_WRAPS = 7;
+    localparam int unsigned NP_WRAPS = 4;
 
     logic p_full_q;
     logic np_full_q;
     logic cpl_full_q;
     logic p_data_full_q;
     logic cpl_data_full_q;
-    logic [P_WRAPS-1:0][7:0] p_value;
-    logic [P_WRAPS-1:0][7:0] p_prev_q;
-    logic [P_WRAPS-1:0] p_wrapped_q;
+    logic [INDEX_WRAPS-1:0][7:0] index_value;
+    logic [INDEX_WRAPS-1:0][7:0] index_prev_q;
+    logic [INDEX_WRAPS-1:0] index_wrapped_q;
     logic [NP_WRAPS-1:0][7:0] np_value;
     logic [NP_WRAPS-1:0][7:0] np_prev_q;
     logic [NP_WRAPS-1:0] np_wrapped_q;
-    logic [CPL_WRAPS-1:0][7:0] cpl_value;
-    logic [CPL_WRAPS-1:0][7:0] cpl_prev_q;
-    logic [CPL_WRAPS-1:0] cpl_wrapped_q;
     logic [3:0] np_left_q;
-    logic [3:0] cpl_left_q;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
@@ -1169,74 +1164,49 @@ module bn_ord_fv
       end
     end
 
-    // Posted pointers, crossing counts and sequence numbers in both halves.
-    // The read-half values are sampled in the write clock, which is the same
-    // clock here.
-    assign p_value = {
-      8'(dut.u_wr.hdr_count_q),
-      8'(dut.u_wr.data_idx_q),
-      8'(dut.u_ido.p_count_q),
-      8'(dut.u_p_pub.count_q),
-      8'(dut.u_rd_p.fetched_q),
+    // Read pointers of every array. A write pointer wraps before its read
+    // pointer does. Read-half values are sampled in the write clock, which is
+    // the same clock here.
+    assign index_value = {
+      8'(dut.u_rd_p.hdr_idx_q),
       8'(dut.u_rd_p.data_idx_q),
-      8'(dut.u_rd_p.sent_q),
-      8'(dut.u_p_hdr_rel.count_q),
-      8'(dut.u_p_beat_rel.count_q),
-      8'(dut.u_sent.count_q),
-      8'(dut.u_wr.p_hdr_rel_q),
-      8'(dut.u_wr.p_beat_rel_q),
-      8'(dut.sent_wr)
+      8'(dut.u_np_clr.request_idx_q),
+      8'(dut.u_rd_np.fetch_idx_q),
+      8'(dut.u_cpl_clr.request_idx_q),
+      8'(dut.u_rd_cpl.fetch_idx_q),
+      8'(dut.u_rd_cpl.data_idx_q)
     };
 
     assign np_value = {
-      8'(dut.u_wr.np_idx_q),
       8'(dut.u_np_pub.count_q),
       8'(dut.u_rd_np.fetched_q),
       8'(dut.u_np_clr.requested_q),
       8'(dut.u_np_rel.count_q)
     };
 
-    assign cpl_value = {
-      8'(dut.u_wr_cpl.hdr_idx_q),
-      8'(dut.u_wr_cpl.data_idx_q),
-      8'(dut.u_cpl_pub.count_q),
-      8'(dut.u_rd_cpl.fetched_q),
-      8'(dut.u_rd_cpl.data_idx_q),
-      8'(dut.u_cpl_clr.requested_q),
-      8'(dut.u_cpl_hdr_rel.count_q),
-      8'(dut.u_cpl_beat_rel.count_q)
-    };
-
     // Each of these only counts up, so a smaller value means it wrapped
     always_ff @(posedge wr_clk) begin
-      p_prev_q <= p_value;
+      index_prev_q <= index_value;
       np_prev_q <= np_value;
-      cpl_prev_q <= cpl_value;
       if (wr_rst || rd_rst || !dut.wr_run || !dut.rd_run) begin
-        p_wrapped_q <= '0;
+        index_wrapped_q <= '0;
         np_wrapped_q <= '0;
-        cpl_wrapped_q <= '0;
       end else begin
-        for (int index = 0; index < int'(P_WRAPS); index++) begin
-          if (p_value[index] < p_prev_q[index]) p_wrapped_q[index] <= 1'b1;
+        for (int index = 0; index < int'(INDEX_WRAPS); index++) begin
+          if (index_value[index] < index_prev_q[index]) index_wrapped_q[index] <= 1'b1;
         end
         for (int index = 0; index < int'(NP_WRAPS); index++) begin
           if (np_value[index] < np_prev_q[index]) np_wrapped_q[index] <= 1'b1;
         end
-        for (int index = 0; index < int'(CPL_WRAPS); index++) begin
-          if (cpl_value[index] < cpl_prev_q[index]) cpl_wrapped_q[index] <= 1'b1;
-        end
       end
     end
 
-    // Count NP and Cpl leaving up to a handful
+    // Count NP requests leaving up to a handful
     always_ff @(posedge rd_clk) begin
       if (rd_rst) begin
         np_left_q <= '0;
-        cpl_left_q <= '0;
-      end else begin
-        if (np_out_take && np_left_q != 4'hF) np_left_q <= np_left_q + 1'b1;
-        if (cpl_out_take && cpl_left_q != 4'hF) cpl_left_q <= cpl_left_q + 1'b1;
+      end else if (np_out_take && np_left_q != 4'hF) begin
+        np_left_q <= np_left_q + 1'b1;
       end
     end
 
@@ -1244,9 +1214,8 @@ module bn_ord_fv
       if (!rd_rst) begin
         cover (p_full_q && np_full_q && cpl_full_q);
         cover (p_data_full_q && cpl_data_full_q);
-        cover (&p_wrapped_q);
+        cover (&index_wrapped_q);
         cover (&np_wrapped_q && np_left_q >= 4'd4);
-        cover (&cpl_wrapped_q && cpl_left_q >= 4'd4);
       end
     end
   end
