@@ -829,7 +829,7 @@ module bn_ord_fv
     logic [PD_CW-1:0] p_beats_in_q;
     logic [PD_CW-1:0] p_beats_freed_q;
     logic [2:0][PD_CW-1:0] p_beat_seen_q;
-    logic [PD_CW-1:0] p_beats_queued;
+    int unsigned p_beats_queued;
     logic [6:0][PD_CW-1:0] p_beat_chain;
 
     always_ff @(posedge wr_clk) begin
@@ -846,14 +846,14 @@ module bn_ord_fv
 
     // Beats of the writes from the head onward, less those the head has read
     always_comb begin
-      p_beats_queued = '0;
+      p_beats_queued = 0;
       for (int index = 0; index <= int'(P_HDR_DEPTH); index++) begin
         if (SERIAL_W'(index) < p_admitted_q - p_fetched_q + SERIAL_W'(dut.u_rd_p.head_valid_q)) begin
-          p_beats_queued += PD_CW'(p_beats_q[SLOT_W'(p_fetched_q) - SLOT_W'(dut.u_rd_p.head_valid_q) +
-                                              SLOT_W'(index)]);
+          p_beats_queued += int'(p_beats_q[SLOT_W'(p_fetched_q) - SLOT_W'(dut.u_rd_p.head_valid_q) +
+                                            SLOT_W'(index)]);
         end
       end
-      if (dut.u_rd_p.head_valid_q) p_beats_queued -= PD_CW'(dut.u_rd_p.beat_num_q);
+      if (dut.u_rd_p.head_valid_q) p_beats_queued -= int'(dut.u_rd_p.beat_num_q);
     end
 
     // Every write from the head onward has a payload
@@ -884,7 +884,8 @@ module bn_ord_fv
           assert (p_beat_chain[link+1] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
           assert (p_beat_chain[6] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
         end
-        assert (p_beats_in_q - p_beats_freed_q == p_beats_queued);
+        assert (p_beats_queued <= P_DATA_BEATS);
+        assert (int'(PD_CW'(p_beats_in_q - p_beats_freed_q)) == p_beats_queued);
         assert (dut.u_p_beat_rel.count_q + dut.u_p_beat_rel.pending_q == p_beats_freed_q);
         assert (dut.u_p_beat_rel.gray_q ==
                 (dut.u_p_beat_rel.count_q ^ (dut.u_p_beat_rel.count_q >> 1)));
