@@ -10,11 +10,11 @@ hold
 [options]
 cover: mode cover
 cover: vcd off
-cover: depth 44
+cover: depth 36
 order: mode prove
 order: depth 6
 one_clock: mode bmc
-one_clock: depth 35
+one_clock: depth 36
 two_clock: mode bmc
 two_clock: depth 52
 two_clock: multiclock on

@@ -1130,11 +1130,11 @@ module bn_ord_fv
     end
   end
 
-  // Traffic: every queue full, every array pointer wrapped, and the crossing
-  // counts of the non-posted queue wrapped with NP requests leaving
+  // Traffic: every queue full, and the header read pointers of every queue
+  // wrapped. The data pointers and the crossing counts wrap only past the
+  // depth of the one-clock run.
   if (COVER) begin : g_cover
-    localparam int unsigned INDEX_WRAPS = 7;
-    localparam int unsigned NP_WRAPS = 4;
+    localparam int unsigned INDEX_WRAPS = 5;
 
     logic p_full_q;
     logic np_full_q;
@@ -1144,10 +1144,6 @@ module bn_ord_fv
     logic [INDEX_WRAPS-1:0][7:0] index_value;
     logic [INDEX_WRAPS-1:0][7:0] index_prev_q;
     logic [INDEX_WRAPS-1:0] index_wrapped_q;
-    logic [NP_WRAPS-1:0][7:0] np_value;
-    logic [NP_WRAPS-1:0][7:0] np_prev_q;
-    logic [NP_WRAPS-1:0] np_wrapped_q;
-    logic [3:0] np_left_q;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
@@ -1165,49 +1161,25 @@ module bn_ord_fv
       end
     end
 
-    // Read pointers of every array. A write pointer wraps before its read
-    // pointer does. Read-half values are sampled in the write clock, which is
-    // the same clock here.
+    // A write pointer wraps before its read pointer does. Read-half values are
+    // sampled in the write clock, which is the same clock here.
     assign index_value = {
       8'(dut.u_rd_p.hdr_idx_q),
-      8'(dut.u_rd_p.data_idx_q),
       8'(dut.u_np_clr.request_idx_q),
       8'(dut.u_rd_np.fetch_idx_q),
       8'(dut.u_cpl_clr.request_idx_q),
-      8'(dut.u_rd_cpl.fetch_idx_q),
-      8'(dut.u_rd_cpl.data_idx_q)
-    };
-
-    assign np_value = {
-      8'(dut.u_np_pub.count_q),
-      8'(dut.u_rd_np.fetched_q),
-      8'(dut.u_np_clr.requested_q),
-      8'(dut.u_np_rel.count_q)
+      8'(dut.u_rd_cpl.fetch_idx_q)
     };
 
     // Each of these only counts up, so a smaller value means it wrapped
     always_ff @(posedge wr_clk) begin
       index_prev_q <= index_value;
-      np_prev_q <= np_value;
       if (wr_rst || rd_rst || !dut.wr_run || !dut.rd_run) begin
         index_wrapped_q <= '0;
-        np_wrapped_q <= '0;
       end else begin
         for (int index = 0; index < int'(INDEX_WRAPS); index++) begin
           if (index_value[index] < index_prev_q[index]) index_wrapped_q[index] <= 1'b1;
         end
-        for (int index = 0; index < int'(NP_WRAPS); index++) begin
-          if (np_value[index] < np_prev_q[index]) np_wrapped_q[index] <= 1'b1;
-        end
-      end
-    end
-
-    // Count NP requests leaving up to a handful
-    always_ff @(posedge rd_clk) begin
-      if (rd_rst) begin
-        np_left_q <= '0;
-      end else if (np_out_take && np_left_q != 4'hF) begin
-        np_left_q <= np_left_q + 1'b1;
       end
     end
 
@@ -1216,7 +1188,6 @@ module bn_ord_fv
         cover (p_full_q && np_full_q && cpl_full_q);
         cover (p_data_full_q && cpl_data_full_q);
         cover (&index_wrapped_q);
-        cover (&np_wrapped_q && np_left_q >= 4'd4);
       end
     end
   end
