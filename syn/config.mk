@@ -31,6 +31,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# bn_pm has few cells but about 2,400 pins, so its die is sized for the pins.
+ifeq ($(DESIGN_NAME),bn_pm)
+export DIE_AREA = 0 0 75.6 75.6
+export CORE_AREA = 2.16 2.16 73.44 73.44
+else
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

@@ -110,6 +110,23 @@ targets are the requirements' figures.
 | Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | not finished: after global route setup slack +489.9 ps and hold slack +40.3 ps (worst of both corners), detailed routing had not finished when these results were taken | `make pnr SYN_DESIGN=bn_regs` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles after reset, on a netlist of the RTL before the last fixes | `make gl-xcheck` |
 
+### Cells and flops per unit
+
+`make units` maps the full-size design to generic Yosys gates without flattening and counts
+each unit instance, including its submodules. The last column counts the ASAP7 flops of the
+flattened `make synth` netlist by instance name. Both were run on the current RTL.
+
+| Instance | Generic cells | Flops (bits) | ASAP7 flops |
+|---|---|---|---|
+| u_rx_a, u_rx_b | 2,495 | 1,221 | 1,217 and 1,168 |
+| u_xlat_a, u_xlat_b | 7,819 and 7,795 | 1,254 | 1,114 and 1,163 |
+| u_ord_ab, u_ord_ba | 61,529 and 61,525 | 26,314 | 22,570 |
+| u_npt_ab, u_npt_ba | 54,620 and 54,521 | 11,998 | 11,653 |
+| u_tx_a, u_tx_b | 26,526 and 26,520 | 7,008 | 6,662 |
+| u_regs_a, u_regs_b | 22,520 and 22,469 | 5,273 | 5,270 |
+| u_pm_a, u_pm_b | 83 | 10 | 10 |
+| bn_top | 351,060 | 106,212 | 97,130 |
+
 ## Known issues
 
 Each line gives the open item and its reason. The block is not yet a release, because layout
