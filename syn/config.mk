@@ -31,10 +31,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# bn_pm has few cells but about 2,400 pins, so its die is sized for the pins.
-ifeq ($(DESIGN_NAME),bn_pm)
-export DIE_AREA = 0 0 75.6 75.6
-export CORE_AREA = 2.16 2.16 73.44 73.44
+# Die sides of the units whose pins need a longer edge than their cells
+# bn_pm has 2,400 pins, bn_rx 4,648 and bn_xlat 2,869, at about 10 pin places per micron.
+BN_DIE_SIDE_bn_pm = 75.6
+BN_DIE_SIDE_bn_rx = 120.96
+BN_DIE_SIDE_bn_xlat = 86.4
+ifneq ($(BN_DIE_SIDE_$(DESIGN_NAME)),)
+export DIE_AREA = 0 0 $(BN_DIE_SIDE_$(DESIGN_NAME)) $(BN_DIE_SIDE_$(DESIGN_NAME))
+BN_CORE_END := $(shell awk 'BEGIN { print $(BN_DIE_SIDE_$(DESIGN_NAME)) - 2.16 }')
+export CORE_AREA = 2.16 2.16 $(BN_CORE_END) $(BN_CORE_END)
 else
 export CORE_UTILIZATION ?= 35
 endif
