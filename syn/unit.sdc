@@ -12,7 +12,16 @@ set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
 set output_min [expr {-0.05 * $clk_period}]
 
+# Gated clock outputs (bn_pm's clk_ing and clk_egr) are clocks of the neighbouring units,
+# not data, so they take no output delay.
+set data_outputs {}
+foreach port [all_outputs] {
+  if {![string match "clk_*" [get_full_name $port]]} {
+    lappend data_outputs $port
+  }
+}
+
 set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
 set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+set_output_delay -clock clk -max $output_max $data_outputs
+set_output_delay -clock clk -min $output_min $data_outputs
