@@ -8,7 +8,10 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources and constraints
 export VERILOG_FILES ?= $(addprefix $(BN_ROOT)/,$(shell sed 's/\#.*//' $(BN_ROOT)/rtl/bn_top.f))
-export SDC_FILE ?= $(BN_ROOT)/syn/$(if $(filter bn_top,$(DESIGN_NAME)),constraints.sdc,unit.sdc)
+BN_SDC = $(or $(BN_SDC_$(DESIGN_NAME)),unit.sdc)
+BN_SDC_bn_top = constraints.sdc
+BN_SDC_bn_ord = ord.sdc
+export SDC_FILE ?= $(BN_ROOT)/syn/$(BN_SDC)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

@@ -55,19 +55,22 @@ pnr-check:
 # Gate-level runs of the reduced top, outside CI
 # Point SYN_WORK at a synthesis or layout run of GL_TOP_PARAMS. GL_NETLIST can name the
 # routed netlist (6_final.v) instead of the synthesized one.
+# Every size is at the smallest value the parameter table allows.
 GL_TOP_PARAMS ?= DATA_W 128 NUM_TAGS 8 NUM_SEGS 4 NUM_RIDS 8 CBUF_BYTES 8192 P_HDR_DEPTH 4 \
-  NP_DEPTH 4 CPL_HDR_DEPTH 4 P_DATA_BEATS 32 CPL_DATA_BEATS 32 CPL_TIMEOUT_RESET 64
+  NP_DEPTH 8 CPL_HDR_DEPTH 6 P_DATA_BEATS 40 CPL_DATA_BEATS 40 CPL_TIMEOUT_RESET 64
 GL_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 GL_BUILD = $(abspath $(BUILD))/gl
 GL_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_MODELS = dv/gl/fakeram7_models.v
+GL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GL_LIBS)/asap7sc7p5t_$(group)_RVT_TT_nldm_2*.lib*))
 GL_TB_NAMES := DATA_W NUM_TAGS NUM_SEGS NUM_RIDS CPL_TIMEOUT_RESET
 GL_RUN ?= posted:11:posted
 gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
   [ "$$1" = $(1) ] && echo $$2; shift 2; done)
 GL_TB_PARAMS = $(foreach name,$(GL_TB_NAMES),-G$(name)=$(call gl_value,$(name)))
 
-.PHONY: gl-netlist gl-test gl-xcheck
+.PHONY: gl-netlist gl-cells gl-test gl-xcheck
 
 # Check the netlist and cell models, and give the netlist the testbench's parameters
 gl-netlist:
@@ -83,15 +86,27 @@ gl-netlist:
 	@dv/gl/prepare_netlist.sh $(GL_NETLIST) $(GL_BUILD)/bn_top_netlist.v \
 	  $(foreach name,$(GL_TB_NAMES),$(name)=$(call gl_value,$(name)))
 
+# Write plain cell models from the Liberty functions of the cells
+# Verilator stalls on the platform's Verilog models, whose flops are UDPs with timing checks.
+# The Liberty files hold the same functions as assignments and flops. The clock gate is
+# described by a state table, which Yosys skips, so dv/gl models it.
+gl-cells:
+	@test -n "$(word 5,$(GL_CELL_LIBS))" || { echo "gl: missing TT Liberty files in $(GL_LIBS)"; exit 1; }
+	@mkdir -p $(GL_BUILD)
+	@echo "gl-cells: cell models from Liberty, log in $(GL_BUILD)/cells.log"
+	@yosys -q -l $(GL_BUILD)/cells.log -p "$(foreach lib,$(GL_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  opt_clean -purge; write_verilog -noattr $(GL_BUILD)/asap7_cells.v" > /dev/null \
+	  || { tail -20 $(GL_BUILD)/cells.log; echo "gl-cells: yosys failed"; exit 1; }
+
 # Run one top-level test on the netlist with Verilator
-gl-test: gl-netlist
+gl-test: gl-netlist gl-cells
 	@rm -rf $(GL_BUILD)/test
 	@mkdir -p $(GL_BUILD)/test
 	@echo "gl-test: verilator build, log in $(GL_BUILD)/test/build.log"
 	@verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -O1 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
 	  --top-module bn_tb_top $(GL_TB_PARAMS) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv \
-	  $(GL_CELLS)/*RVT*.v $(GL_CELLS)/empty.v $(GL_MODELS) $(GL_BUILD)/bn_top_netlist.v \
+	  $(GL_BUILD)/asap7_cells.v dv/gl/asap7_icg.v $(GL_MODELS) $(GL_BUILD)/bn_top_netlist.v \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $(GL_BUILD)/test/build.log 2>&1 \
 	  || { tail -20 $(GL_BUILD)/test/build.log; echo "gl-test: build failed"; exit 1; }
 	@echo "gl-test: run $(GL_RUN)"

@@ -4,6 +4,17 @@
 set clk_period 2220
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Gated copies of the unit clock
+# At the top these come out of the power manager's clock gates on the same clock, so each
+# one a unit takes as a port is declared with the same period and phase and timed
+# synchronously with clk.
+foreach name {clk_ing clk_egr} {
+  set port [get_ports -quiet $name]
+  if {[llength $port] > 0} {
+    create_clock -name $name -period $clk_period $port
+  }
+}
+
 # Port budgets, as in the top-level constraints
 # The unit's ports are timed as if they met registers of the neighbouring units, so each
 # side of a connection gets a quarter of the period.
