@@ -58,16 +58,22 @@ foreach port [all_outputs] {
 }
 
 # Apply the budgets against each half's own clock
+# They are taken from the clock at one of the half's registers, because at the top the
+# neighbouring registers sit at the ends of the same clock tree.
 foreach half {wr rd} {
   set inputs [dict get $ports ${half}_in]
   set outputs [dict get $ports ${half}_out]
   if {[llength $inputs] == 0 || [llength $outputs] == 0} {
     error "ord constraints: no input or no output port in the $half half"
   }
-  set_input_delay -clock ${half}_clk -max $input_max $inputs
-  set_input_delay -clock ${half}_clk -min $input_min $inputs
-  set_output_delay -clock ${half}_clk -max $output_max $outputs
-  set_output_delay -clock ${half}_clk -min $output_min $outputs
+  set reference [lindex [all_registers -clock_pins -clock [get_clocks ${half}_clk]] 0]
+  if {$reference eq ""} {
+    error "ord constraints: no register on ${half}_clk to reference the port budgets to"
+  }
+  set_input_delay -clock ${half}_clk -reference_pin $reference -max $input_max $inputs
+  set_input_delay -clock ${half}_clk -reference_pin $reference -min $input_min $inputs
+  set_output_delay -clock ${half}_clk -reference_pin $reference -max $output_max $outputs
+  set_output_delay -clock ${half}_clk -reference_pin $reference -min $output_min $outputs
 }
 
 # Collect the crossing registers of one half, and stop if a name no longer matches

@@ -32,7 +32,16 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max $data_outputs
-set_output_delay -clock clk -min $output_min $data_outputs
+# Take the budgets from the clock at one of the unit's own registers
+# At the top, the neighbouring registers sit at the ends of the same clock tree as this
+# unit's registers. Budgets taken from the ideal clock edge would make the layout fix hold
+# on every input against a tree latency that the real launch has as well.
+set reference [lindex [all_registers -clock_pins -clock [get_clocks clk]] 0]
+if {$reference eq ""} {
+  error "unit constraints: no register on clk to reference the port budgets to"
+}
+
+set_input_delay -clock clk -reference_pin $reference -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk -reference_pin $reference -min $input_min [all_inputs -no_clocks]
+set_output_delay -clock clk -reference_pin $reference -max $output_max $data_outputs
+set_output_delay -clock clk -reference_pin $reference -min $output_min $data_outputs
