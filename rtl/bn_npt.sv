@@ -6,6 +6,8 @@ module bn_npt
     parameter int unsigned DATA_W = 512,
     parameter int unsigned NUM_TAGS = 64,
     parameter int unsigned CBUF_BYTES = 32768,
+    // Non-posted queue depth toward this side's link, which sizes the refusal queue
+    parameter int unsigned NP_DEPTH = 8,
     // Reset value of the CPL_TIMEOUT prescale, which times the post-reset quarantine
     parameter logic [23:0] RESET_PRESCALE = CPL_TIMEOUT_RESET_DEFAULT
 ) (
@@ -49,6 +51,9 @@ module bn_npt
   end
   if ((NUM_LINES & (NUM_LINES - 1)) != 0 || NUM_LINES < 4) begin : g_bad_lines
     $error("bn_npt: CBUF_BYTES must give a power-of-two number of lines");
+  end
+  if (NP_DEPTH < 2) begin : g_bad_np_depth
+    $error("bn_npt: NP_DEPTH must be at least 2");
   end
   if (DATA_W < 64 || DATA_W > 512) begin : g_bad_width
     $error("bn_npt: DATA_W must be 64 to 512");
@@ -253,11 +258,12 @@ module bn_npt
   );
 
   bn_npt_drain #(
-      .DATA_W    (DATA_W),
-      .NUM_TAGS  (NUM_TAGS),
-      .NUM_LINES (NUM_LINES),
-      .LINE_CNT_W(LINE_CNT_W),
-      .ENTRY_W   (ENTRY_W)
+      .DATA_W      (DATA_W),
+      .NUM_TAGS    (NUM_TAGS),
+      .NUM_LINES   (NUM_LINES),
+      .LINE_CNT_W  (LINE_CNT_W),
+      .ENTRY_W     (ENTRY_W),
+      .REFUSE_DEPTH(NP_DEPTH)
   ) u_drain (
       .clk             (clk),
       .rst             (rst),

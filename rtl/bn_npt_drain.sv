@@ -8,6 +8,7 @@ module bn_npt_drain
     parameter int unsigned NUM_LINES = 512,
     parameter int unsigned LINE_CNT_W = 12,
     parameter int unsigned ENTRY_W = 128,
+    parameter int unsigned REFUSE_DEPTH = 8,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned LINE_IDX_W = $clog2(NUM_LINES),
     localparam int unsigned PTR_W = LINE_IDX_W + 1,
@@ -60,127 +61,126 @@ module bn_npt_drain
   localparam int unsigned DW_PER_BEAT = DATA_W / DW_BITS;
   localparam int unsigned OUT_DEPTH = 3;
   localparam int unsigned OUT_PTR_W = 2;
-  localparam int unsigned REFUSE_DEPTH = 2;
+  localparam int unsigned REFUSE_IDX_W = $clog2(REFUSE_DEPTH);
+  localparam int unsigned REFUSE_CNT_W = $clog2(REFUSE_DEPTH + 1);
   localparam int unsigned PREFETCH_DEPTH = 2;
 
   // Requester departure
-  logic                  req_down_q;
-  logic                  rise;
+  logic                    req_down_q;
+  logic                    rise;
 
   // Refused reads waiting for their UR completion
-  logic [          95:0] refuse_q        [  REFUSE_DEPTH];
-  logic [           1:0] refuse_head_q;
-  logic [           1:0] refuse_tail_q;
-  logic                  refuse_valid;
-  logic                  refuse_pop;
+  logic [            95:0] refuse_q        [  REFUSE_DEPTH];
+  logic [REFUSE_IDX_W-1:0] refuse_rp_q;
+  logic [REFUSE_IDX_W-1:0] refuse_wp_q;
+  logic [REFUSE_CNT_W-1:0] refuse_count_q;
+  logic                    refuse_valid;
+  logic                    refuse_pop;
+  logic                    refuse_turn_q;
+  logic                    refuse_first;
 
   // Header prefetch
-  logic [   ENTRY_W-1:0] prefetch_q      [PREFETCH_DEPTH];
-  logic [           1:0] prefetch_head_q;
-  logic [           1:0] prefetch_tail_q;
-  logic                  prefetch_busy_q;
-  logic [     PTR_W-1:0] fetch_ptr_q;
-  logic [           2:0] prefetch_count;
-  logic                  prefetch_valid;
-  logic                  prefetch_pop;
+  logic [     ENTRY_W-1:0] prefetch_q      [PREFETCH_DEPTH];
+  logic [             1:0] prefetch_head_q;
+  logic [             1:0] prefetch_tail_q;
+  logic                    prefetch_busy_q;
+  logic [       PTR_W-1:0] fetch_ptr_q;
+  logic [             2:0] prefetch_count;
+  logic                    prefetch_valid;
+  logic                    prefetch_pop;
   // The entry's top bits are spare
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [   ENTRY_W-1:0] head_entry;
+  logic [     ENTRY_W-1:0] head_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [     HDR_W-1:0] head_hdr;
-  logic [LINE_CNT_W-1:0] head_lines;
-  logic [  DW_CNT_W-1:0] head_last_dw;
+  logic [       HDR_W-1:0] head_hdr;
+  logic [  LINE_CNT_W-1:0] head_lines;
+  logic [    DW_CNT_W-1:0] head_last_dw;
 
   // Issue stage
-  logic                  streaming_q;
-  logic [LINE_CNT_W-1:0] beats_left_q;
-  logic [     HDR_W-1:0] cur_hdr_q;
-  logic [  DW_CNT_W-1:0] cur_last_dw_q;
-  logic                  cur_stale_q;
-  logic [     PTR_W-1:0] line_rp_q;
-  logic [     PTR_W-1:0] drain_ptr_q;
-  logic                  purging_q;
-  logic [     PTR_W-1:0] purge_end_q;
-  logic                  credit;
-  logic                  synth_eligible;
-  logic                  purge_now;
-  logic                  bank_ok;
-  logic                  issue;
-  logic                  issue_read;
-  logic                  issue_sop;
-  logic                  issue_eop;
-  logic [  DW_CNT_W-1:0] issue_dw;
-  logic [     HDR_W-1:0] issue_hdr;
-  logic                  issue_synth;
-  logic                  issue_stale;
-  logic                  entry_start;
-  logic                  entry_discard;
-  logic                  start_stream;
+  logic                    streaming_q;
+  logic [  LINE_CNT_W-1:0] beats_left_q;
+  logic [       HDR_W-1:0] cur_hdr_q;
+  logic [    DW_CNT_W-1:0] cur_last_dw_q;
+  logic                    cur_stale_q;
+  logic [       PTR_W-1:0] line_rp_q;
+  logic [       PTR_W-1:0] drain_ptr_q;
+  logic                    purging_q;
+  logic [       PTR_W-1:0] purge_end_q;
+  logic                    credit;
+  logic                    synth_eligible;
+  logic                    purge_now;
+  logic                    bank_ok;
+  logic                    issue;
+  logic                    issue_read;
+  logic                    issue_sop;
+  logic                    issue_eop;
+  logic [    DW_CNT_W-1:0] issue_dw;
+  logic [       HDR_W-1:0] issue_hdr;
+  logic                    issue_synth;
+  logic                    issue_stale;
+  logic                    entry_start;
+  logic                    entry_discard;
+  logic                    start_stream;
 
   // Read data stage
-  logic                  d1_valid_q;
-  logic                  d1_read_q;
-  logic                  d1_sop_q;
-  logic                  d1_eop_q;
-  logic [  DW_CNT_W-1:0] d1_dw_q;
-  logic [     HDR_W-1:0] d1_hdr_q;
-  logic                  d1_synth_q;
-  logic [     TAG_W-1:0] d1_tag_q;
-  logic                  d1_stale_q;
+  logic                    d1_valid_q;
+  logic                    d1_read_q;
+  logic                    d1_sop_q;
+  logic                    d1_eop_q;
+  logic [    DW_CNT_W-1:0] d1_dw_q;
+  logic [       HDR_W-1:0] d1_hdr_q;
+  logic                    d1_synth_q;
+  logic [       TAG_W-1:0] d1_tag_q;
+  logic                    d1_stale_q;
 
   // Output queue
-  logic [    DATA_W-1:0] out_data_q      [     OUT_DEPTH];
-  logic [     HDR_W-1:0] out_hdr_q       [     OUT_DEPTH];
-  logic                  out_sop_q       [     OUT_DEPTH];
-  logic                  out_eop_q       [     OUT_DEPTH];
-  logic [  DW_CNT_W-1:0] out_dw_q        [     OUT_DEPTH];
-  logic                  out_stale_q     [     OUT_DEPTH];
-  logic                  out_synth_q     [     OUT_DEPTH];
-  logic [     TAG_W-1:0] out_tag_q       [     OUT_DEPTH];
-  logic [ OUT_PTR_W-1:0] out_wp_q;
-  logic [ OUT_PTR_W-1:0] out_rp_q;
-  logic [ OUT_PTR_W-1:0] out_count_q;
-  logic                  out_mid_q;
-  logic                  out_show;
-  logic                  out_drop;
-  logic                  out_take;
-  logic                  out_pop;
+  logic [      DATA_W-1:0] out_data_q      [     OUT_DEPTH];
+  logic [       HDR_W-1:0] out_hdr_q       [     OUT_DEPTH];
+  logic                    out_sop_q       [     OUT_DEPTH];
+  logic                    out_eop_q       [     OUT_DEPTH];
+  logic [    DW_CNT_W-1:0] out_dw_q        [     OUT_DEPTH];
+  logic                    out_stale_q     [     OUT_DEPTH];
+  logic                    out_synth_q     [     OUT_DEPTH];
+  logic [       TAG_W-1:0] out_tag_q       [     OUT_DEPTH];
+  logic [   OUT_PTR_W-1:0] out_wp_q;
+  logic [   OUT_PTR_W-1:0] out_rp_q;
+  logic [   OUT_PTR_W-1:0] out_count_q;
+  logic                    out_mid_q;
+  logic                    out_show;
+  logic                    out_drop;
+  logic                    out_take;
+  logic                    out_pop;
 
   function automatic logic [OUT_PTR_W-1:0] out_next(input logic [OUT_PTR_W-1:0] ptr);
     return (ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : ptr + OUT_PTR_W'(1);
   endfunction
 
-  assign rise = requester_down && !req_down_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      req_down_q <= 1'b0;
-    end else begin
-      req_down_q <= requester_down;
-    end
-  end
-
   // Refused reads, dropped when their requester leaves
-  assign refuse_valid = (refuse_head_q != refuse_tail_q);
-  assign refuse_space = requester_down || ((refuse_tail_q - refuse_head_q) != 2'(REFUSE_DEPTH));
+  // The queue holds a whole non-posted queue of refusals, so a link down refuses every queued
+  // read without waiting for the completions ahead of them to reach the requester.
+  assign refuse_valid = (refuse_count_q != '0);
+  assign refuse_space = requester_down || (refuse_count_q != REFUSE_CNT_W'(REFUSE_DEPTH));
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      refuse_head_q <= '0;
-      refuse_tail_q <= '0;
+      refuse_rp_q <= '0;
+      refuse_wp_q <= '0;
+      refuse_count_q <= '0;
       for (int index = 0; index < REFUSE_DEPTH; index++) begin
         refuse_q[index] <= '0;
       end
     end else if (requester_down) begin
-      refuse_head_q <= refuse_tail_q;
+      refuse_rp_q <= refuse_wp_q;
+      refuse_count_q <= '0;
     end else begin
       if (refuse_take) begin
-        refuse_q[refuse_tail_q[0]] <= refuse_hdr;
-        refuse_tail_q <= refuse_tail_q + 2'd1;
+        refuse_q[refuse_wp_q] <= refuse_hdr;
+        refuse_wp_q <= refuse_next(refuse_wp_q);
       end
       if (refuse_pop) begin
-        refuse_head_q <= refuse_head_q + 2'd1;
+        refuse_rp_q <= refuse_next(refuse_rp_q);
       end
+      refuse_count_q <= refuse_count_q + REFUSE_CNT_W'(refuse_take) - REFUSE_CNT_W'(refuse_pop);
     end
   end
 
@@ -247,7 +247,7 @@ module bn_npt_drain
         issue_eop = (beats_left_q == LINE_CNT_W'(1));
         issue_dw = issue_eop ? cur_last_dw_q : DW_CNT_W'(DW_PER_BEAT);
       end
-    end else if (synth_eligible) begin
+    end else if (synth_eligible && !refuse_first) begin
       if (synth_orphan) begin
         synth_pop = 1'b1;
         synth_drop_valid = 1'b1;
@@ -258,12 +258,12 @@ module bn_npt_drain
         issue_synth = 1'b1;
         synth_pop = 1'b1;
       end
-    end else if (refuse_valid) begin
+    end else if (refuse_first) begin
       if (credit) begin
         issue = 1'b1;
         issue_sop = 1'b1;
         issue_eop = 1'b1;
-        issue_hdr = {32'd0, refuse_q[refuse_head_q[0]]};
+        issue_hdr = {32'd0, refuse_q[refuse_rp_q]};
         refuse_pop = 1'b1;
       end
     end else if (prefetch_valid) begin
@@ -291,6 +291,34 @@ module bn_npt_drain
         entry_start = 1'b1;
         start_stream = !issue_eop;
       end
+    end
+  end
+
+  // Note the requester leaving
+  assign rise = requester_down && !req_down_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_down_q <= 1'b0;
+    end else begin
+      req_down_q <= requester_down;
+    end
+  end
+
+  function automatic logic [REFUSE_IDX_W-1:0] refuse_next(input logic [REFUSE_IDX_W-1:0] ptr);
+    return (ptr == REFUSE_IDX_W'(REFUSE_DEPTH - 1)) ? '0 : ptr + REFUSE_IDX_W'(1);
+  endfunction
+
+  // Alternate refusals with the other completions at TLP boundaries
+  assign refuse_first = refuse_valid && (refuse_turn_q || !(synth_eligible || prefetch_valid));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      refuse_turn_q <= 1'b0;
+    end else if (refuse_pop) begin
+      refuse_turn_q <= 1'b0;
+    end else if (issue && issue_sop) begin
+      refuse_turn_q <= 1'b1;
     end
   end
 

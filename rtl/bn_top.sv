@@ -576,6 +576,7 @@ module bn_top
       .DATA_W        (DATA_W),
       .NUM_TAGS      (NUM_TAGS),
       .CBUF_BYTES    (CBUF_BYTES),
+      .NP_DEPTH      (NP_DEPTH),
       .RESET_PRESCALE(CPL_TIMEOUT_RESET)
   ) u_npt_ba (
       .clk           (a_clk),
@@ -689,6 +690,7 @@ module bn_top
       .DATA_W        (DATA_W),
       .NUM_TAGS      (NUM_TAGS),
       .CBUF_BYTES    (CBUF_BYTES),
+      .NP_DEPTH      (NP_DEPTH),
       .RESET_PRESCALE(CPL_TIMEOUT_RESET)
   ) u_npt_ab (
       .clk           (b_clk),
