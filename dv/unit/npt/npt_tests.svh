@@ -523,6 +523,61 @@ task automatic test_link_down();
   end_test("link_down");
 endtask
 
+// Refuse a whole non-posted queue of reads during a link-down flush while the output toward the
+// requester is stalled, then time the delivery of every owed completion
+task automatic test_refuse_during_flush();
+  read_t read;
+  int serials[$];
+  int count;
+  int bound;
+  int waited;
+  longint start;
+  begin_test("refuse_during_flush");
+  prescale_r = 24'd4096;
+  count = (NUM_TAGS < 40) ? NUM_TAGS : 40;
+  for (int index = 0; index < count; index++) begin
+    read = make_read(16'h00ab, 10'(index), 64'hb_0000 + 64'(index * 512), 128, 4'hf, 4'hf);
+    issue(read);
+    serials.push_back(read.serial);
+  end
+
+  // Store a few completions behind the stalled output
+  out_ready_pct = 0;
+  for (int index = 0; index < 4; index++) begin
+    complete(serials[index], reads[serials[index]].first_byte, 64);
+  end
+  wait_cycles(40);
+
+  // Flush every tag with the output still stalled
+  link_contain_r = 1'b1;
+  foreach (serials[index]) expect_synth(serials[index], CPL_UR, 1'b0);
+  wait_cycles(4);
+
+  // Every queued read is refused without waiting for the output
+  start = cycle;
+  for (int index = 0; index < int'(NP_DEPTH); index++) begin
+    read = make_read(16'h00ac, 10'(index), 64'hc_0000, 4, 4'hf, 4'hf);
+    issue_refused(read, 4);
+    if (!refuse_taken) fail($sformatf("refusal %0d not taken with the output stalled", index));
+  end
+  $display("  %0d refusals taken in %0d cycles with the output stalled", NP_DEPTH, cycle - start);
+
+  // Deliver every owed completion within the delivery bound of ready cycles
+  bound = int'(CBUF_CHUNKS + NUM_TAGS + NP_DEPTH) + 32;
+  out_ready_pct = 100;
+  waited = 0;
+  while (pending_expected() != 0 && waited < 10 * bound) begin
+    wait_cycles(1);
+    waited++;
+  end
+  $display("  %0d owed completions delivered in %0d cycles (bound %0d)", count + 4 + NP_DEPTH,
+           waited, bound);
+  if (waited > bound) fail("owed completions delivered past the bound");
+  settle();
+  link_contain_r = 1'b0;
+  end_test("refuse_during_flush");
+endtask
+
 task automatic test_requester_down();
   read_t read;
   int old[$];
@@ -845,6 +900,7 @@ task automatic run_tests();
   if (only == "" || only == "late_after_timeout") test_late_after_timeout();
   if (only == "" || only == "leak_then_burst") test_leak_then_burst();
   if (only == "" || only == "link_down") test_link_down();
+  if (only == "" || only == "refuse_during_flush") test_refuse_during_flush();
   if (only == "" || only == "requester_down") test_requester_down();
   if (only == "" || only == "reset_owed") test_reset_owed();
   if (only == "" || only == "random_backpressure") test_random_backpressure();

@@ -9,6 +9,7 @@ module tb_npt
 );
 
   localparam int unsigned CBUF_BYTES = 32768;
+  localparam int unsigned NP_DEPTH = 8;
   localparam int unsigned DW_PER_BEAT = DATA_W / 32;
   localparam int unsigned DW_CNT_W = $clog2(DW_PER_BEAT + 1);
   localparam int unsigned BEATS_PER_CHUNK = 512 / DATA_W;
@@ -63,6 +64,7 @@ module tb_npt
       .DATA_W        (DATA_W),
       .NUM_TAGS      (NUM_TAGS),
       .CBUF_BYTES    (CBUF_BYTES),
+      .NP_DEPTH      (NP_DEPTH),
       .RESET_PRESCALE(RESET_PRESCALE)
   ) u_dut (
       .clk           (clk),
@@ -520,16 +522,25 @@ module tb_npt
     reads[read.serial] = read;
   endtask
 
-  task automatic issue_refused(read_t read);
+  // Present a refused read, giving up after max_wait cycles unless it is 0
+  bit refuse_taken;
+  int refuse_waited;
+
+  task automatic issue_refused(read_t read, input int max_wait = 0);
     expect_t exp;
     alloc_hdr_r = read_header(read);
     alloc_refuse_r = 1'b1;
     alloc_valid_r = 1'b1;
-    do @(posedge clk); while (!(alloc.ready && alloc.valid));
+    refuse_waited = 0;
+    do begin
+      @(posedge clk);
+      refuse_taken = alloc.ready && alloc.valid;
+      refuse_waited++;
+    end while (!refuse_taken && (max_wait == 0 || refuse_waited < max_wait));
     #1;
     alloc_valid_r  = 1'b0;
     alloc_refuse_r = 1'b0;
-    if (requester_down_r) return;
+    if (!refuse_taken || requester_down_r) return;
     exp = synth_expect(CPL_UR, read.bytes, read.first_byte, read);
     expected[key_of(read.req_id, read.orig_tag)].push_back(exp);
   endtask
