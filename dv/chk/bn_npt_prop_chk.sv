@@ -1,10 +1,12 @@
 // Tag ownership and drain properties of bn_npt for simulation
 
 module bn_npt_prop_chk #(
+    parameter int unsigned DATA_W = 512,
     parameter int unsigned NUM_TAGS = 64,
     parameter int unsigned NUM_LINES = 512,
     parameter int unsigned AGE_LIMIT = 8,
     parameter int unsigned DRAIN_SLACK = 8,
+    parameter int unsigned NP_DEPTH = 8,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS)
 ) (
     input logic             clk,
@@ -15,14 +17,15 @@ module bn_npt_prop_chk #(
     input logic             grant,
     input logic [TAG_W-1:0] grant_tag,
     input logic             refuse_take,
+    input logic             timeout_stall,
     input logic             end_push,
     input logic [TAG_W-1:0] end_tag,
     input logic             release_push,
     input logic [TAG_W-1:0] release_tag,
     input logic [  TAG_W:0] free_count,
     input logic [  TAG_W:0] free_head,
-    input logic [TAG_W-1:0] free_list [NUM_TAGS],
-    input logic [      2:0] tag_state [NUM_TAGS],
+    input logic [TAG_W-1:0] free_list     [NUM_TAGS],
+    input logic [      2:0] tag_state     [NUM_TAGS],
     input logic             out_valid,
     input logic             out_ready,
     input logic             cpl_held
@@ -77,7 +80,7 @@ module bn_npt_prop_chk #(
   always_comb begin
     listed_once = 1'b1;
     for (int pos = 0; pos < int'(NUM_TAGS); pos++) begin
-      listed[pos] = free_list[TAG_W'(free_head) + TAG_W'(pos)];
+      listed[pos] = free_list[TAG_W'(free_head)+TAG_W'(pos)];
     end
     for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
       state_owned[tag] = (tag_state[tag] != TAG_FREE);
@@ -99,18 +102,39 @@ module bn_npt_prop_chk #(
   a_free_list_once :
   assert property (@(posedge clk) disable iff (rst) listed_once);
 
-  // An owned tag returns within two timeout intervals of an unstalled output
+  // An owned tag ages for at most two timeout intervals. The flush, delivery and release steps
+  // between them move one tag or one beat per cycle, so they are bounded in cycles, not ticks.
+  localparam logic [2:0] TAG_BUSY = 3'd1;
+  localparam logic [2:0] TAG_PEND = 3'd2;
+  localparam logic [2:0] TAG_OWED = 3'd3;
+  localparam logic [2:0] TAG_QUAR = 3'd4;
+  localparam logic [2:0] TAG_DONE = 3'd5;
+  localparam int unsigned SERIAL_BOUND = 3 * NUM_TAGS + NUM_LINES * (512 / DATA_W) + NP_DEPTH + 32;
+
   logic [NUM_TAGS-1:0][7:0] owned_ticks_q;
+  logic [NUM_TAGS-1:0][15:0] serial_cycles_q;
   logic [NUM_TAGS-1:0] stalled_q;
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
+    logic timed;
+    logic serial;
+
+    // Count ticks only where the tag ages, and cycles where it waits its turn
+    assign timed = (tag_state[tag] == TAG_BUSY) || (tag_state[tag] == TAG_QUAR);
+    assign serial = ((tag_state[tag] == TAG_PEND) && !timeout_stall) ||
+        (tag_state[tag] == TAG_OWED) || (tag_state[tag] == TAG_DONE);
+
     always_ff @(posedge clk) begin
       if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag))) begin
         owned_ticks_q[tag] <= '0;
+        serial_cycles_q[tag] <= '0;
         stalled_q[tag] <= 1'b0;
       end else begin
-        if (tick && owned_ticks_q[tag] != 8'hFF) begin
+        if (tick && timed && owned_ticks_q[tag] != 8'hFF) begin
           owned_ticks_q[tag] <= owned_ticks_q[tag] + 1'b1;
+        end
+        if (serial && serial_cycles_q[tag] != 16'hFFFF) begin
+          serial_cycles_q[tag] <= serial_cycles_q[tag] + 1'b1;
         end
         if ((out_valid && !out_ready) || requester_down) begin
           stalled_q[tag] <= 1'b1;
@@ -121,6 +145,10 @@ module bn_npt_prop_chk #(
     a_tag_returns :
     assert property (@(posedge clk) disable iff (rst)
         !stalled_q[tag] |-> owned_ticks_q[tag] <= 8'(2 * AGE_LIMIT + 4));
+
+    a_tag_turns :
+    assert property (@(posedge clk) disable iff (rst)
+        !stalled_q[tag] |-> serial_cycles_q[tag] <= 16'(SERIAL_BOUND));
   end
 
   // After link down, owed and stored completions leave within their bound
@@ -141,9 +169,11 @@ module bn_npt_prop_chk #(
 endmodule
 
 bind bn_npt bn_npt_prop_chk #(
+    .DATA_W   (DATA_W),
     .NUM_TAGS (NUM_TAGS),
     .NUM_LINES(NUM_LINES),
-    .AGE_LIMIT(AGE_LIMIT)
+    .AGE_LIMIT(AGE_LIMIT),
+    .NP_DEPTH (NP_DEPTH)
 ) u_prop_chk (
     .clk           (clk),
     .rst           (rst),
@@ -153,6 +183,7 @@ bind bn_npt bn_npt_prop_chk #(
     .grant         (u_tags.grant),
     .grant_tag     (alloc.tag[$clog2(NUM_TAGS)-1:0]),
     .refuse_take   (u_tags.refuse_take),
+    .timeout_stall (u_tags.timeout_stall),
     .end_push      (u_tags.end_push),
     .end_tag       (u_tags.update_tag),
     .release_push  (u_tags.release_valid),

@@ -6,6 +6,7 @@ NPT_UNIT_JOBS ?= $(or $(DV_JOBS),4)
 NPT_UNIT_RTL := rtl/bn_pkg.sv rtl/bn_beat_if.sv rtl/bn_npt_alloc_if.sv rtl/bn_cfg_if.sv \
   rtl/bn_ram_1p.sv rtl/bn_clk_gate.sv rtl/bn_npt_timer.sv rtl/bn_npt_tags.sv \
   rtl/bn_npt_ingress.sv rtl/bn_npt_cbuf.sv rtl/bn_npt_drain.sv rtl/bn_npt.sv rtl/bn_npt_chk.sv
+NPT_UNIT_CHK := dv/chk/bn_npt_prop_chk.sv
 NPT_UNIT_TB := dv/unit/npt/tb_npt.sv dv/unit/npt/npt_tests.svh
 
 # The simulation takes a second, so the C++ is built without optimization. Each
@@ -25,11 +26,11 @@ NPT_UNIT_LOGS := $(foreach config,$(NPT_UNIT_CONFIGS),$(NPT_UNIT_DIR)/$(config)/
 
 .PHONY: test-npt npt-unit-builds npt-unit-runs
 
-$(NPT_UNIT_DIR)/%/Vtb_npt: $(NPT_UNIT_RTL) $(NPT_UNIT_TB) $(NPT_UNIT_COV)
+$(NPT_UNIT_DIR)/%/Vtb_npt: $(NPT_UNIT_RTL) $(NPT_UNIT_CHK) $(NPT_UNIT_TB) $(NPT_UNIT_COV)
 	@echo "test-npt: building $*"
 	@mkdir -p $(@D)
 	@verilator $(NPT_UNIT_FLAGS) $(NPT_UNIT_PARAMS_$*) --Mdir $(@D) -o Vtb_npt \
-	  dv/coverage/bn_cov.vlt $(NPT_UNIT_RTL) dv/coverage/bn_cov.sv dv/unit/npt/tb_npt.sv \
+	  dv/coverage/bn_cov.vlt $(NPT_UNIT_RTL) $(NPT_UNIT_CHK) dv/coverage/bn_cov.sv dv/unit/npt/tb_npt.sv \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # Run one build, keeping its log and coverage data
