@@ -1239,6 +1239,14 @@ link reports L0. Work that arrives during the controller's L1 entry
 handshake therefore wakes the link once it is in L1. A doorbell toward a
 sleeping side wakes it in the same way. TLPs toward x start only in L0.
 
+Both outputs are driven from registers, so each follows its conditions one
+cycle late. The permit falls in the cycle after work appears, and wake rises
+in the cycle after busy meets L1 and falls in the cycle after the link reports
+L0. A controller that starts L1 entry in the one cycle in which the permit
+still reads high after work has appeared is safe, because the work keeps x
+busy until it leaves in L0, so wake is raised once the link reports L1, as for
+any work that arrives during the entry handshake.
+
 Performance targets
 -------------------
 

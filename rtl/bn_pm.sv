@@ -38,6 +38,7 @@ module bn_pm
   logic              hyst_met;
   logic              contain_q;
   logic              wake_q;
+  logic              permit_q;
 
   // Gate the datapath clocks
   // Both enables stay on through reset so that every gated register sees the reset edge.
@@ -78,12 +79,23 @@ module bn_pm
     end
   end
 
-  assign hyst_met  = idle_count_q >= hyst_cycles;
+  assign hyst_met = idle_count_q >= hyst_cycles;
 
   // Grant L1
-  // The permit drops in the cycle that work appears, without waiting for the counter. It is also
-  // gated by the reset itself, because a side whose clock has not run holds no reset state.
-  assign l1_permit = !rst && idle_run && hyst_met;
+  // The permit is registered to keep the busy logic off the port, so it falls in the cycle
+  // after work appears, without waiting for the counter. Work that the controller misses in that
+  // cycle is covered by wake once the link reaches L1.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      permit_q <= 1'b0;
+    end else begin
+      permit_q <= idle_run && hyst_met;
+    end
+  end
+
+  // Gate the outputs by the reset itself, because a side whose clock has not run holds no reset
+  // state.
+  assign l1_permit = !rst && permit_q;
 
   // Request wake
   // Work that arrives while the controller is still entering L1 reads as L0 here, so the
@@ -98,7 +110,9 @@ module bn_pm
     end
   end
 
-  assign wake = !rst && (link != LINK_L0) && (wake_q || ((link == LINK_L1) && pending));
+  // Drive wake from the hold register alone, so it rises in the cycle after work meets L1 and
+  // falls in the cycle after the link reports L0.
+  assign wake = !rst && wake_q;
 
   // Contain a link down
   always_ff @(posedge clk) begin

@@ -26,6 +26,15 @@ module bn_pm_chk
   logic             pending;
   logic             idle_now;
   logic [RUN_W-1:0] idle_run_q;
+  logic             rst_q;
+  logic             busy_q;
+  logic             req_q;
+  logic             usable_q;
+  logic             hyst_met_q;
+  logic             granted_q;
+  logic             l1_work_q;
+  logic             l0_q;
+  logic             wake_q;
 
   // Find idle cycles
   assign link_up  = (link == LINK_L0) || (link == LINK_L1);
@@ -41,6 +50,19 @@ module bn_pm_chk
     end else if (idle_run_q != '1) begin
       idle_run_q <= idle_run_q + 1'b1;
     end
+  end
+
+  // Keep the conditions of the cycle before
+  always_ff @(posedge clk) begin
+    rst_q <= rst;
+    busy_q <= (busy != '0);
+    req_q <= (ing_req != '0) || (egr_req != '0);
+    usable_q <= link_up && !contain;
+    hyst_met_q <= ({1'b0, hyst_cycles} <= idle_run_q);
+    granted_q <= idle_now && ({1'b0, hyst_cycles} <= idle_run_q);
+    l1_work_q <= (link == LINK_L1) && pending;
+    l0_q <= (link == LINK_L0);
+    wake_q <= wake;
   end
 
   // Check the clock enables
@@ -73,47 +95,42 @@ module bn_pm_chk
   assert property (@(posedge clk) rst |-> !wake)
   else $error("bn_pm: wake during reset");
 
-  // Check the L1 permit
+  // Check the L1 permit, registered on the conditions of the cycle before
   a_permit_busy :
-  assert property (@(posedge clk) disable iff (rst) l1_permit |-> (busy == '0))
+  assert property (@(posedge clk) disable iff (rst) l1_permit |-> !busy_q)
   else $error("bn_pm: L1 permit with a busy bit set");
 
   a_permit_req :
-  assert property (@(posedge clk) disable iff (rst)
-      l1_permit |-> ((ing_req == '0) && (egr_req == '0)))
+  assert property (@(posedge clk) disable iff (rst) l1_permit |-> !req_q)
   else $error("bn_pm: L1 permit with an enable request set");
 
   a_permit_link :
-  assert property (@(posedge clk) disable iff (rst) l1_permit |-> (link_up && !contain))
+  assert property (@(posedge clk) disable iff (rst) l1_permit |-> usable_q)
   else $error("bn_pm: L1 permit while the link is down or contained");
 
   a_permit_hyst :
-  assert property (@(posedge clk) disable iff (rst)
-      l1_permit |-> ({1'b0, hyst_cycles} <= idle_run_q))
+  assert property (@(posedge clk) disable iff (rst) l1_permit |-> hyst_met_q)
   else $error("bn_pm: L1 permit before the hysteresis elapsed");
 
   a_permit_granted :
-  assert property (@(posedge clk) disable iff (rst)
-      (idle_now && ({1'b0, hyst_cycles} <= idle_run_q)) |-> l1_permit)
+  assert property (@(posedge clk) disable iff (rst) (!rst_q && granted_q) |-> l1_permit)
   else $error("bn_pm: L1 permit withheld from an idle side");
 
-  // Check wake
+  // Check wake, registered like the permit
   a_wake_pending :
-  assert property (@(posedge clk) disable iff (rst) ((link == LINK_L1) && pending) |-> wake)
+  assert property (@(posedge clk) disable iff (rst) (!rst_q && l1_work_q) |-> wake)
   else $error("bn_pm: work pending in L1 without wake");
 
   a_wake_held :
-  assert property (@(posedge clk) disable iff (rst) ((link != LINK_L0) && $past(
-      wake && (link != LINK_L0)
-  )) |-> wake)
+  assert property (@(posedge clk) disable iff (rst) (wake_q && !l0_q) |-> wake)
   else $error("bn_pm: wake dropped before the link reached L0");
 
   a_wake_l0 :
-  assert property (@(posedge clk) disable iff (rst) wake |-> (link != LINK_L0))
-  else $error("bn_pm: wake high in L0");
+  assert property (@(posedge clk) disable iff (rst) wake |-> !l0_q)
+  else $error("bn_pm: wake high after the link reported L0");
 
   a_wake_cause :
-  assert property (@(posedge clk) disable iff (rst) $rose(wake) |-> ((link == LINK_L1) && pending))
+  assert property (@(posedge clk) disable iff (rst) (wake && !wake_q) |-> l1_work_q)
   else $error("bn_pm: wake raised without pending work in L1");
 
   // Check containment
