@@ -34,6 +34,11 @@ DV_PARAMS_small := -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8 $(DV_FAST_TIMEOUT)
 DV_PARAMS_large := -GNUM_TAGS=128 -GNUM_SEGS=64 -GNUM_RIDS=64 $(DV_FAST_TIMEOUT)
 DV_PARAMS_plain :=
 
+# The min build sets every queue depth to the smallest the specification allows, for the
+# local containment bound. It is not in DV_CONFIGS: make DV_CONFIGS=min test-top runs it.
+DV_PARAMS_min := -GP_HDR_DEPTH=4 -GP_DATA_BEATS=16 -GNP_DEPTH=8 -GCPL_HDR_DEPTH=6 \
+  -GCPL_DATA_BEATS=12 $(DV_FAST_TIMEOUT)
+
 # Simulations of each build as name:seed:tests, tests joined by +
 DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:power \
   regs:24:regs reset_mid:18:reset_mid credits:27:credits \
@@ -57,6 +62,7 @@ DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads 
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
+DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed
 
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.

@@ -8,6 +8,11 @@ module bn_tb_top
     parameter int unsigned NUM_TAGS = 64,
     parameter int unsigned NUM_SEGS = 32,
     parameter int unsigned NUM_RIDS = 32,
+    parameter int unsigned P_HDR_DEPTH = 8,
+    parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter int unsigned NP_DEPTH = 8,
+    parameter int unsigned CPL_HDR_DEPTH = 8,
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
     parameter logic [23:0] CPL_TIMEOUT_RESET = 24'h089544
 );
 
@@ -48,6 +53,11 @@ module bn_tb_top
       .NUM_TAGS(NUM_TAGS),
       .NUM_SEGS(NUM_SEGS),
       .NUM_RIDS(NUM_RIDS),
+      .P_HDR_DEPTH(P_HDR_DEPTH),
+      .P_DATA_BEATS(P_DATA_BEATS),
+      .NP_DEPTH(NP_DEPTH),
+      .CPL_HDR_DEPTH(CPL_HDR_DEPTH),
+      .CPL_DATA_BEATS(CPL_DATA_BEATS),
       .CPL_TIMEOUT_RESET(CPL_TIMEOUT_RESET)
   ) u_top (
       .a_clk            (a_clk),
