@@ -62,7 +62,8 @@ DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads 
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
-DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed
+DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
+  link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short
 
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.
