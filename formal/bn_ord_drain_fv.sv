@@ -1,0 +1,455 @@
+// Local containment harness of bn_ord
+
+module bn_ord_drain_fv
+  import bn_pkg::*;
+#(
+    parameter int unsigned DATA_W = 128,
+    parameter int unsigned NUM_RIDS = 8,
+    parameter int unsigned P_HDR_DEPTH = 4,
+    parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter int unsigned NP_DEPTH = 8,
+    parameter int unsigned CPL_HDR_DEPTH = 6,
+    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    // Longest run of cycles in which a response owed under containment is held back
+    parameter int unsigned READY_GAP = 1,
+    // Cycles after the link goes down in which new TLPs still enter the queues
+    parameter int unsigned LATE_CYCLES = 4,
+    // Cycles after the link goes down by which the queues must be empty
+    parameter int unsigned CHECK_CYCLES = 0,
+    parameter bit COVER = 1'b0,
+    parameter int unsigned COVER_CYCLES = 100
+) (
+    input logic clk,
+
+    // Write-side stimulus
+    input logic any_p_admit,
+    input logic any_np_admit,
+    input logic [5:0] any_beats,
+    input logic any_beat,
+    input logic [1:0] any_hdr_sel,
+    input logic [1:0] any_route,
+    input logic any_req,
+    input logic any_ido,
+    input logic any_ro,
+    input logic [1:0] any_len,
+    input logic any_cpl,
+    input logic any_cpl_data,
+    input logic any_cpl_beat,
+    input logic any_tbl_wr,
+    input logic [NUM_RIDS-1:0] any_rid_valid,
+    input logic [NUM_RIDS-1:0][1:0] any_rid_value,
+
+    // Read-side stimulus
+    input logic any_p_ready,
+    input logic any_np_ready,
+    input logic any_cpl_ready,
+    input logic any_p_sent,
+    input logic any_alloc_ready,
+    input logic [1:0] any_alloc_tag,
+    input logic any_slot,
+    input logic any_down
+);
+
+  localparam int unsigned MAX_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W;
+  localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
+  localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
+  localparam int unsigned DRAIN_BOUND = P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+      CPL_HDR_DEPTH + NP_DEPTH + 16;
+  localparam int unsigned CHECK_AT = (CHECK_CYCLES == 0) ? DRAIN_BOUND : CHECK_CYCLES;
+  localparam int unsigned COUNT_W = $clog2(DRAIN_BOUND + 1);
+  localparam int unsigned GAP_W = $clog2(READY_GAP + 1);
+  localparam int unsigned NUM_FAIR = 10;
+
+  // Reset for the first cycles. The solver begins from these values.
+  /* verilator lint_off PROCASSINIT */
+  logic [1:0] start_q = '0;
+  /* verilator lint_on PROCASSINIT */
+  logic rst;
+
+  always_ff @(posedge clk) begin
+    if (start_q != 2'd3) start_q <= start_q + 1'b1;
+  end
+
+  assign rst = (start_q != 2'd3);
+
+  // Interfaces
+  bn_cfg_if #(
+      .NUM_SEGS(4),
+      .NUM_RIDS(NUM_RIDS)
+  ) wr_cfg ();
+  bn_ingress_if #(.DATA_W(DATA_W)) ing ();
+  bn_hdr_if hdr_in ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_npt ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_regs ();
+  bn_beat_if #(.DATA_W(DATA_W)) p_out ();
+  bn_beat_if #(.DATA_W(DATA_W)) np_out ();
+  bn_beat_if #(.DATA_W(DATA_W)) cpl_out ();
+  bn_egress_if egr ();
+  bn_npt_alloc_if alloc ();
+  bn_slot_if int_rd_slot ();
+
+  // Clock requests and drop pulses take part in no property
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic wr_ing_req;
+  logic wr_egr_req;
+  logic rd_egr_req;
+  logic rd_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rd_queued;
+  logic rd_contain;
+  bn_ctrl_cfg_t rd_cfg;
+  bn_cred_limit_t rd_cred;
+
+  bn_ord #(
+      .DATA_W        (DATA_W),
+      .NUM_RIDS      (NUM_RIDS),
+      .NUM_SEGS      (4),
+      .P_HDR_DEPTH   (P_HDR_DEPTH),
+      .P_DATA_BEATS  (P_DATA_BEATS),
+      .NP_DEPTH      (NP_DEPTH),
+      .CPL_HDR_DEPTH (CPL_HDR_DEPTH),
+      .CPL_DATA_BEATS(CPL_DATA_BEATS),
+      .QUIET_CYCLES  (2)
+  ) dut (
+      .wr_clk           (clk),
+      .wr_rst           (rst),
+      .wr_peer_rst      (rst),
+      .wr_clk_ing       (clk),
+      .wr_clk_egr       (clk),
+      .wr_regs_cfg      (wr_cfg),
+      .ing              (ing),
+      .hdr_in           (hdr_in),
+      .cpl_npt          (cpl_npt),
+      .cpl_regs         (cpl_regs),
+      .wr_ing_req       (wr_ing_req),
+      .wr_egr_req       (wr_egr_req),
+      .rd_clk           (clk),
+      .rd_rst           (rst),
+      .rd_peer_rst      (rst),
+      .rd_clk_egr       (clk),
+      .rd_cred          (rd_cred),
+      .rd_cfg           (rd_cfg),
+      .rd_contain       (rd_contain),
+      .rd_requester_down(1'b0),
+      .p_out            (p_out),
+      .np_out           (np_out),
+      .cpl_out          (cpl_out),
+      .egr              (egr),
+      .alloc            (alloc),
+      .int_rd_slot      (int_rd_slot),
+      .rd_queued        (rd_queued),
+      .rd_drop          (rd_drop),
+      .rd_egr_req       (rd_egr_req)
+  );
+
+  // Link state, down once and for good
+  logic down_q;
+  logic contain_q;
+  logic [COUNT_W-1:0] down_age_q;
+  logic late;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      down_q <= 1'b0;
+      contain_q <= 1'b0;
+      down_age_q <= '0;
+    end else begin
+      down_q <= down_q || any_down;
+      contain_q <= down_q;
+      if (down_q && down_age_q != COUNT_W'(DRAIN_BOUND)) begin
+        down_age_q <= down_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Containment follows the link state by one register, as in bn_pm
+  assign rd_contain = contain_q;
+
+  // New TLPs enter only until the other side has seen the link go down
+  assign late = down_q && down_age_q >= COUNT_W'(LATE_CYCLES);
+
+  // Fairness: a response owed under containment is forced once it has been
+  // held back for READY_GAP - 1 cycles
+  logic [NUM_FAIR-1:0] owed;
+  logic [NUM_FAIR-1:0] given;
+  logic [NUM_FAIR-1:0] force_now;
+  logic [NUM_FAIR-1:0][GAP_W-1:0] gap_q;
+
+  for (genvar index = 0; index < NUM_FAIR; index++) begin : g_fair
+    assign force_now[index] = contain_q && gap_q[index] >= GAP_W'(READY_GAP - 1);
+
+    always_ff @(posedge clk) begin
+      if (rst || !contain_q || !owed[index] || given[index]) begin
+        gap_q[index] <= '0;
+      end else if (gap_q[index] != GAP_W'(READY_GAP)) begin
+        gap_q[index] <= gap_q[index] + 1'b1;
+      end
+    end
+  end
+
+  // Requester IDs and the table, fixed after reset
+  function automatic logic [15:0] req_id(input logic code);
+    return {7'd0, code, 8'h00} + 16'h0100;
+  endfunction
+
+  logic [NUM_RIDS-1:0] rid_valid_q;
+  logic [NUM_RIDS-1:0][1:0] rid_value_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rid_valid_q <= any_rid_valid;
+      rid_value_q <= any_rid_value;
+    end
+  end
+
+  always_comb begin
+    wr_cfg.fwd_en = 1'b1;
+    wr_cfg.bar2_en = 1'b1;
+    wr_cfg.bar4_en = 1'b1;
+    wr_cfg.poison_drop = 1'b0;
+    wr_cfg.rid_check_en = 1'b0;
+    wr_cfg.bar2_xlat = '0;
+    wr_cfg.bar2_limit = '0;
+    wr_cfg.bar2_size_log2 = 6'd20;
+    wr_cfg.bar4_size_log2 = 6'd20;
+    wr_cfg.seg_en = '0;
+    wr_cfg.seg_base = '0;
+    wr_cfg.rid_valid = rid_valid_q;
+    for (int entry = 0; entry < int'(NUM_RIDS); entry++) begin
+      wr_cfg.rid_value[entry] = {6'd0, rid_value_q[entry], 8'h00} + 16'h0100;
+    end
+    wr_cfg.cpl_timeout_prescale = 24'd1;
+    wr_cfg.l1_hyst = 8'd1;
+    wr_cfg.tbl_wr_commit = 1'b0;
+    wr_cfg.rid_tbl_wr = !rst && any_tbl_wr;
+  end
+
+  // Table lookup as bn_xlat does it, lowest index wins
+  logic lookup_hit;
+  logic [RID_IDX_W-1:0] lookup_idx;
+
+  always_comb begin
+    lookup_hit = 1'b0;
+    lookup_idx = '0;
+    for (int entry = int'(NUM_RIDS) - 1; entry >= 0; entry--) begin
+      if (rid_valid_q[entry] && rid_value_q[entry] == {1'b0, any_req}) begin
+        lookup_hit = 1'b1;
+        lookup_idx = RID_IDX_W'(entry);
+      end
+    end
+  end
+
+  // Admission from the registered free counts, any payload up to the largest
+  logic [BEAT_CNT_W-1:0] admit_beats;
+  logic [3:0] p_open_q;
+  logic [3:0] np_open_q;
+  logic [7:0] beats_owed_q;
+
+  assign admit_beats = (any_beats > 6'(MAX_BEATS)) ? BEAT_CNT_W'(MAX_BEATS) :
+      BEAT_CNT_W'(any_beats);
+  assign ing.p_admit = !rst && !late && any_p_admit && ing.p_hdr_free != '0 &&
+      ing.p_beat_free >= 8'(admit_beats);
+  assign ing.p_admit_beats = admit_beats;
+  assign ing.np_admit = !rst && !late && any_np_admit && ing.np_free != '0;
+
+  // Payload beats follow admission
+  assign owed[0] = beats_owed_q != '0;
+  assign given[0] = ing.beat_valid;
+  assign ing.beat_valid = !rst && owed[0] && (any_beat || force_now[0]);
+  assign ing.beat_data = '0;
+  assign ing.beat_sop = 1'b1;
+  assign ing.beat_eop = 1'b1;
+
+  // Headers follow admission, posted and non-posted in any interleaving
+  logic send_p_hdr;
+  logic send_np_hdr;
+  bn_route_e p_route;
+  bn_route_e np_route;
+
+  assign owed[1] = p_open_q != '0;
+  assign owed[2] = np_open_q != '0;
+  assign given[1] = send_p_hdr;
+  assign given[2] = send_np_hdr;
+  assign send_p_hdr = !rst && owed[1] && (any_hdr_sel == 2'd1 || force_now[1]);
+  assign send_np_hdr = !rst && owed[2] && !send_p_hdr && (any_hdr_sel == 2'd2 || force_now[2]);
+
+  always_comb begin
+    case (any_route)
+      2'd0: p_route = ROUTE_FWD;
+      2'd1: p_route = ROUTE_INT;
+      default: p_route = ROUTE_DROP;
+    endcase
+    case (any_route)
+      2'd0, 2'd2: np_route = ROUTE_FWD;
+      2'd1: np_route = ROUTE_INT;
+      default: np_route = ROUTE_LOCAL;
+    endcase
+  end
+
+  always_comb begin
+    hdr_in.valid = send_p_hdr || send_np_hdr;
+    hdr_in.hdr = '0;
+    hdr_in.meta = '0;
+    hdr_in.hdr[9:0] = {8'd0, any_len} + 10'd1;
+    hdr_in.hdr[18] = any_ido;
+    hdr_in.hdr[63:48] = req_id(any_req);
+    hdr_in.meta.rid_hit = lookup_hit;
+    hdr_in.meta.rid_idx = lookup_idx;
+    if (send_p_hdr) begin
+      hdr_in.hdr[31:24] = 8'h40;
+      hdr_in.meta.cls = CLS_P;
+      hdr_in.meta.route = p_route;
+    end else begin
+      hdr_in.hdr[31:24] = 8'h00;
+      hdr_in.meta.cls = CLS_NP;
+      hdr_in.meta.route = np_route;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      p_open_q <= '0;
+      np_open_q <= '0;
+      beats_owed_q <= '0;
+    end else begin
+      p_open_q <= p_open_q + 4'(ing.p_admit) - 4'(send_p_hdr);
+      np_open_q <= np_open_q + 4'(ing.np_admit) - 4'(send_np_hdr);
+      beats_owed_q <= beats_owed_q + (ing.p_admit ? 8'(admit_beats) : 8'd0) -
+          8'(ing.beat_valid);
+    end
+  end
+
+  // Completions from bn_npt, one TLP at a time, with gaps between beats
+  logic cpl_active_q;
+  logic cpl_first_q;
+  logic cpl_data_q;
+  logic [BEAT_CNT_W-1:0] cpl_left_q;
+  logic cpl_req_q;
+  logic cpl_ido_q;
+  logic cpl_ro_q;
+  logic [1:0] cpl_len_q;
+  logic cpl_take;
+  logic cpl_last;
+
+  assign owed[3] = cpl_active_q;
+  assign given[3] = cpl_take;
+  assign cpl_last = cpl_left_q == BEAT_CNT_W'(1);
+  assign cpl_take = cpl_npt.valid && cpl_npt.ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cpl_active_q <= 1'b0;
+      cpl_first_q <= 1'b0;
+      cpl_data_q <= 1'b0;
+      cpl_left_q <= '0;
+      cpl_req_q <= 1'b0;
+      cpl_ido_q <= 1'b0;
+      cpl_ro_q <= 1'b0;
+      cpl_len_q <= '0;
+    end else if (!cpl_active_q || (cpl_take && cpl_last)) begin
+      cpl_active_q <= any_cpl && !late;
+      cpl_first_q <= 1'b1;
+      cpl_data_q <= any_cpl_data;
+      cpl_left_q <= any_cpl_data ? admit_beats + BEAT_CNT_W'(admit_beats == '0) : BEAT_CNT_W'(1);
+      cpl_req_q <= any_req;
+      cpl_ido_q <= any_ido;
+      cpl_ro_q <= any_ro;
+      cpl_len_q <= any_len;
+    end else if (cpl_take) begin
+      cpl_first_q <= 1'b0;
+      cpl_left_q <= cpl_left_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    cpl_npt.valid = cpl_active_q && (any_cpl_beat || force_now[3]);
+    cpl_npt.hdr = '0;
+    cpl_npt.hdr[31:24] = cpl_data_q ? 8'h4A : 8'h0A;
+    cpl_npt.hdr[18] = cpl_ido_q;
+    cpl_npt.hdr[13] = cpl_ro_q;
+    cpl_npt.hdr[9:0] = {8'd0, cpl_len_q} + 10'd1;
+    cpl_npt.hdr[63:48] = req_id(cpl_req_q);
+    cpl_npt.meta = '0;
+    cpl_npt.meta.cls = CLS_CPL;
+    cpl_npt.meta.route = ROUTE_FWD;
+    cpl_npt.data = '0;
+    cpl_npt.sop = cpl_first_q;
+    cpl_npt.eop = cpl_last;
+    cpl_npt.dw_count = cpl_data_q ? DW_CNT_W'(DATA_W / DW_BITS) : '0;
+  end
+
+  always_comb begin
+    cpl_regs.valid = 1'b0;
+    cpl_regs.hdr = '0;
+    cpl_regs.meta = '0;
+    cpl_regs.data = '0;
+    cpl_regs.sop = 1'b0;
+    cpl_regs.eop = 1'b0;
+    cpl_regs.dw_count = '0;
+  end
+
+  // Read side: credits and configuration
+  always_comb begin
+    rd_cred = '0;
+    rd_cred.ph_inf = 1'b1;
+    rd_cred.pd_inf = 1'b1;
+    rd_cred.nph_inf = 1'b1;
+    rd_cred.npd_inf = 1'b1;
+    rd_cred.cplh_inf = 1'b1;
+    rd_cred.cpld_inf = 1'b1;
+    rd_cfg = '0;
+    rd_cfg.bus_master_en = 1'b1;
+  end
+
+  // bn_tx, bn_npt and the peer response slots answer within READY_GAP under containment
+  logic [3:0] tx_held_q;
+
+  assign owed[4] = p_out.valid;
+  assign owed[5] = np_out.valid;
+  assign owed[6] = cpl_out.valid;
+  assign owed[7] = tx_held_q != '0;
+  assign owed[8] = alloc.valid;
+  assign owed[9] = 1'b1;
+  assign given[4] = p_out.ready;
+  assign given[5] = np_out.ready;
+  assign given[6] = cpl_out.ready;
+  assign given[7] = egr.p_sent;
+  assign given[8] = alloc.ready;
+  assign given[9] = int_rd_slot.avail;
+
+  assign p_out.ready = any_p_ready || force_now[4];
+  assign np_out.ready = any_np_ready || force_now[5];
+  assign cpl_out.ready = any_cpl_ready || force_now[6];
+  assign egr.p_sent = !rst && owed[7] && (any_p_sent || force_now[7]);
+  assign alloc.ready = any_alloc_ready || force_now[8];
+  assign alloc.tag = TAG_IDX_W'(any_alloc_tag);
+  assign int_rd_slot.avail = any_slot || force_now[9];
+  assign egr.take = 1'b0;
+  assign egr.take_class = CLS_P;
+  assign egr.take_data = '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tx_held_q <= '0;
+    end else begin
+      tx_held_q <= tx_held_q + 4'(p_out.valid && p_out.ready && p_out.eop) - 4'(egr.p_sent);
+    end
+  end
+
+  // Local containment ends within its bound of the link going down
+  always_ff @(posedge clk) begin
+    if (!rst && down_age_q >= COUNT_W'(CHECK_AT)) begin
+      assert (!rd_queued);
+    end
+  end
+
+  // A drain that takes most of the bound
+  if (COVER) begin : g_cover
+    always_ff @(posedge clk) begin
+      if (!rst) begin
+        cover (down_age_q == COUNT_W'(COVER_CYCLES) && rd_queued);
+      end
+    end
+  end
+
+endmodule
