@@ -7,12 +7,10 @@ module bn_npt_drain_fv
     parameter int unsigned NUM_TAGS = 4,
     parameter int unsigned CBUF_BYTES = 128,
     parameter int unsigned NP_DEPTH = 8,
-    // Ready cycles allowed beyond buffer beats, tags and refused reads
     parameter int unsigned SLACK = 32,
-    // Ready cycles by which delivery must have ended, the bound when zero
-    parameter int unsigned CHECK_CYCLES = 0,
-    parameter bit COVER = 1'b0,
-    parameter int unsigned COVER_CYCLES = 30
+    // Property groups: delivery bound, refusals taken at once, cover
+    parameter logic [2:0] CHECKS = 3'b001,
+    parameter int unsigned COVER_CYCLES = 24
 ) (
     input logic clk,
 
@@ -31,8 +29,7 @@ module bn_npt_drain_fv
   localparam int unsigned NUM_LINES = CBUF_BYTES * 8 / DATA_W;
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
   localparam int unsigned DELIVERY_BOUND = NUM_LINES + NUM_TAGS + NP_DEPTH + SLACK;
-  localparam int unsigned CHECK_AT = (CHECK_CYCLES == 0) ? DELIVERY_BOUND : CHECK_CYCLES;
-  localparam int unsigned COUNT_W = $clog2(DELIVERY_BOUND + 1);
+  localparam int unsigned COUNT_W = $clog2(DELIVERY_BOUND + 2);
   localparam int unsigned REFUSED_W = $clog2(NP_DEPTH + 1);
 
   // Reset for the first cycles. The solver begins from this value.
@@ -125,15 +122,15 @@ module bn_npt_drain_fv
 
   assign link_contain = contain_q;
 
-  // Read requests from bn_ord, held until taken. Under containment bn_ord
-  // refuses them back to back, at most NP_DEPTH, and a request waiting for a
-  // tag turns into a refusal a cycle after containment starts.
+  // Reads from bn_ord, held until taken. Under containment every read is
+  // refused, one already waiting for a tag included, at most NP_DEPTH in all
+  // and with any gaps between them.
   logic req_valid_q;
   logic refuse_q;
   logic [1:0] req_len_q;
   logic [7:0] req_serial_q;
   logic [REFUSED_W-1:0] refused_q;
-  logic refuse_stop_q;
+  logic refuse_open;
   logic req_done;
   logic grant;
   logic [TAG_W-1:0] grant_tag;
@@ -141,6 +138,7 @@ module bn_npt_drain_fv
   assign req_done = alloc.valid && alloc.ready;
   assign grant = req_done && !alloc.refuse;
   assign grant_tag = alloc.tag[TAG_W-1:0];
+  assign refuse_open = refused_q != REFUSED_W'(NP_DEPTH);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -149,19 +147,12 @@ module bn_npt_drain_fv
       req_len_q <= '0;
       req_serial_q <= '0;
       refused_q <= '0;
-      refuse_stop_q <= 1'b0;
     end else if (!req_valid_q || req_done) begin
-      if (link_contain) begin
-        req_valid_q <= any_alloc && !refuse_stop_q && refused_q != REFUSED_W'(NP_DEPTH);
-        refuse_stop_q <= refuse_stop_q || !any_alloc;
-      end else begin
-        req_valid_q <= any_alloc;
-      end
+      req_valid_q <= any_alloc && (!link_contain || refuse_open);
       refuse_q <= link_contain;
       req_len_q <= any_len;
       req_serial_q <= req_serial_q + 8'(req_done);
-      refused_q <= refused_q + REFUSED_W'(link_contain && any_alloc && !refuse_stop_q &&
-                                           refused_q != REFUSED_W'(NP_DEPTH));
+      refused_q <= refused_q + REFUSED_W'(link_contain && any_alloc && refuse_open);
     end else if (link_contain && !refuse_q) begin
       refuse_q <= 1'b1;
       refused_q <= refused_q + 1'b1;
@@ -252,29 +243,35 @@ module bn_npt_drain_fv
 
   assign cpl_out.ready = any_out_ready;
 
-  // Delivery ends within its bound in cycles with the output ready
-  logic [COUNT_W-1:0] ready_cycles_q;
+  // Count the ready cycles in which an owed completion is still held
+  logic [COUNT_W-1:0] owed_ready_q;
 
   always_ff @(posedge clk) begin
     if (rst || !link_contain) begin
-      ready_cycles_q <= '0;
-    end else if (cpl_out.ready && ready_cycles_q != COUNT_W'(DELIVERY_BOUND)) begin
-      ready_cycles_q <= ready_cycles_q + 1'b1;
+      owed_ready_q <= '0;
+    end else if (cpl_out.ready && cpl_held && owed_ready_q != COUNT_W'(DELIVERY_BOUND + 1)) begin
+      owed_ready_q <= owed_ready_q + 1'b1;
     end
   end
 
+  // Delivery ends within its bound of such cycles
   always_ff @(posedge clk) begin
-    if (!rst && ready_cycles_q >= COUNT_W'(CHECK_AT)) begin
-      assert (!cpl_held);
+    if (CHECKS[0] && !rst) begin
+      assert (owed_ready_q <= COUNT_W'(DELIVERY_BOUND));
+    end
+  end
+
+  // A read refused under containment is taken at once, whatever the output does
+  always_ff @(posedge clk) begin
+    if (CHECKS[1] && !rst && link_contain && alloc.valid && alloc.refuse) begin
+      assert (alloc.ready);
     end
   end
 
   // A delivery that takes many ready cycles
-  if (COVER) begin : g_cover
-    always_ff @(posedge clk) begin
-      if (!rst) begin
-        cover (ready_cycles_q == COUNT_W'(COVER_CYCLES) && cpl_held);
-      end
+  always_ff @(posedge clk) begin
+    if (CHECKS[2] && !rst) begin
+      cover (owed_ready_q == COUNT_W'(COVER_CYCLES) && cpl_held);
     end
   end
 
