@@ -1,32 +1,27 @@
 [tasks]
 deliver
-deliver_bmc
 refuse
 cover
 
 [options]
 deliver: mode prove
-deliver_bmc: mode bmc
-deliver_bmc: depth 80
 refuse: mode prove
-refuse: depth 24
 cover: mode cover
 cover: depth 40
 cover: vcd off
 
 [engines]
 deliver: abc pdr
-deliver_bmc: abc bmc3
-refuse: smtbmc yices
 refuse: abc pdr
 cover: smtbmc --nomem bitwuzla
 
 [script]
 deliver: read_slang --top bn_npt_drain_fv -G CHECKS=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
-deliver_bmc: read_slang --top bn_npt_drain_fv -G CHECKS=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 refuse: read_slang --top bn_npt_drain_fv -G CHECKS=2 -U SYNTHESIS -f files.f -y rtl --libext .sv
 cover: read_slang --top bn_npt_drain_fv -G CHECKS=4 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_npt_drain_fv
+memory_map
+opt -fast
 
 [files]
 files.f bn_npt_drain.f

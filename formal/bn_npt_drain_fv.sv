@@ -7,6 +7,7 @@ module bn_npt_drain_fv
     parameter int unsigned NUM_TAGS = 4,
     parameter int unsigned CBUF_BYTES = 128,
     parameter int unsigned NP_DEPTH = 8,
+    // Ready cycles allowed beyond buffer beats, tags and refused reads
     parameter int unsigned SLACK = 32,
     // Property groups: delivery bound, refusals taken at once, cover
     parameter logic [2:0] CHECKS = 3'b001,
@@ -68,6 +69,7 @@ module bn_npt_drain_fv
       .DATA_W        (DATA_W),
       .NUM_TAGS      (NUM_TAGS),
       .CBUF_BYTES    (CBUF_BYTES),
+      .NP_DEPTH      (NP_DEPTH),
       .RESET_PRESCALE(24'd1)
   ) dut (
       .clk           (clk),

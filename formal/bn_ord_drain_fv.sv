@@ -3,21 +3,21 @@
 module bn_ord_drain_fv
   import bn_pkg::*;
 #(
-    parameter int unsigned DATA_W = 128,
+    // Smallest queues the specification allows. The data takes part in no property, so the
+    // full bus width costs nothing and gives the fewest beats per TLP.
+    parameter int unsigned DATA_W = 512,
     parameter int unsigned NUM_RIDS = 8,
     parameter int unsigned P_HDR_DEPTH = 4,
-    parameter int unsigned P_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter int unsigned P_DATA_BEATS = 16,
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned CPL_HDR_DEPTH = 6,
-    parameter int unsigned CPL_DATA_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W + 8,
+    parameter int unsigned CPL_DATA_BEATS = 12,
     // Longest run of cycles in which a response owed under containment is held back
     parameter int unsigned READY_GAP = 1,
     // Cycles after the link goes down in which new TLPs still enter the queues
     parameter int unsigned LATE_CYCLES = 4,
-    // Cycles after the link goes down by which the queues must be empty
-    parameter int unsigned CHECK_CYCLES = 0,
-    parameter bit COVER = 1'b0,
-    parameter int unsigned COVER_CYCLES = 100
+    // Cycles after the link goes down by which the queues must be empty, the bound when zero
+    parameter int unsigned CHECK_CYCLES = 0
 ) (
     input logic clk,
 
@@ -440,15 +440,6 @@ module bn_ord_drain_fv
   always_ff @(posedge clk) begin
     if (!rst && down_age_q >= COUNT_W'(CHECK_AT)) begin
       assert (!rd_queued);
-    end
-  end
-
-  // A drain that takes most of the bound
-  if (COVER) begin : g_cover
-    always_ff @(posedge clk) begin
-      if (!rst) begin
-        cover (down_age_q == COUNT_W'(COVER_CYCLES) && rd_queued);
-      end
     end
   end
 

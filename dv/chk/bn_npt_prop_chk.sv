@@ -166,6 +166,24 @@ module bn_npt_prop_chk #(
   assert property (@(posedge clk) disable iff (rst)
       ready_cycles_q > 16'(NUM_LINES + NUM_TAGS + DRAIN_SLACK) |-> !cpl_held);
 
+  // Owed completions leave within the delivery bound, counted in ready cycles
+  // in which one is still held. NUM_LINES counts beats, which are the
+  // specification's 64-byte lines at the default bus width.
+  localparam int unsigned DELIVERY_BOUND = NUM_LINES + NUM_TAGS + NP_DEPTH + 32;
+
+  logic [15:0] owed_ready_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !link_contain) begin
+      owed_ready_q <= '0;
+    end else if (out_ready && cpl_held && owed_ready_q != 16'hFFFF) begin
+      owed_ready_q <= owed_ready_q + 1'b1;
+    end
+  end
+
+  a_delivery_bound :
+  assert property (@(posedge clk) disable iff (rst) owed_ready_q <= 16'(DELIVERY_BOUND));
+
 endmodule
 
 bind bn_npt bn_npt_prop_chk #(
