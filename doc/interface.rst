@@ -1290,10 +1290,11 @@ Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
 those of the refused reads. An owed tag stays out of the free list until its
 synthesized completion has entered the completion queue toward y, and is then
-quarantined as after a timeout. Delivery ends within CBUF_BYTES / 64 +
-NUM_TAGS + NP_DEPTH + 32 cycles of ``y_clk`` in which y's link is L0, y's Cpl
-ready is high, the completion at the head has its credits, and no other
-transmit stream holds y's port.
+quarantined as after a timeout. Delivery ends within CBUF_BYTES × 8 / DATA_W
++ NUM_TAGS + NP_DEPTH + 32 cycles of ``y_clk`` in which y's link is L0, y's
+Cpl ready is high, the completion at the head has its credits, and no other
+transmit stream holds y's port. The first term is the buffer's size in beats,
+which is CBUF_BYTES / 64 at the default width.
 
 While x is down, y treats x as unavailable (Classification, row 3), and
 internal operations already queued toward x are still delivered to x's
