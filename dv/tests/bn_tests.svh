@@ -97,9 +97,11 @@ class bn_tests #(
       "np_discard": test_np_discard();
       "cpl_flush_short": test_cpl_flush_short();
       "credit_tight": test_credit_tight();
+      "rr_np_credit": test_rr_np_credit();
       "cpl_glitch": test_cpl_glitch();
       "gen_burst": test_gen_burst();
       "cpl_glitch_short": test_cpl_glitch_short();
+      "cpl_gap_down": test_cpl_gap_down();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

@@ -307,6 +307,68 @@
     env.check(env.sb.pending() == 0, "every TLP left within the advertised credits");
   endtask
 
+  // Round robin between a stream of one-beat writes and a read that has the last
+  // non-posted header credit. The read waits on its channel ready, so it is ready to
+  // start from the cycle after that ready rises, and at most one write may start first.
+  task test_rr_np_credit();
+    int unsigned p_before;
+    int unsigned worst;
+    int unsigned waited;
+    int unsigned p_out;
+    int unsigned np_out;
+    bit ready_seen;
+    bit np_started;
+    setup();
+    say("side B advertises one non-posted header credit and holds its NP ready low");
+    env.ctrl[1].cred_adv[2] = 1;
+    worst = 0;
+    for (int round = 0; round < 12; round++) begin
+      env.ctrl[1].tx_ready_pct[1] = 0;
+      np_out = env.ctrl[1].tx_first[CLS_NP];
+      void'(env.read(0, BAR2 + off(32'h8000 + 64 * round), 4, BAR_2));
+      for (int k = 0; k < 96; k++) void'(env.write(0, BAR2 + off(64 * k), 4, BAR_2));
+
+      // Open the NP ready once the writes stream out of side B, at a different phase each round
+      p_out  = env.ctrl[1].tx_first[CLS_P];
+      waited = 0;
+      while (env.ctrl[1].tx_first[CLS_P] < p_out + 24 + round % 6 && waited < 3000) begin
+        cycles(1, 1);
+        waited++;
+      end
+      env.check(env.ctrl[1].tx_first[CLS_P] >= p_out + 24, "writes stream out of side B");
+      env.ctrl[1].tx_ready_pct[1] = 100;
+
+      // Count the writes that start between the ready rising and the read starting
+      ready_seen = 1'b0;
+      np_started = 1'b0;
+      p_before = 0;
+      waited = 0;
+      while (!np_started && waited < 400) begin
+        @(posedge env.ctrl[1].vif.clk);
+        waited++;
+        if (ready_seen && env.ctrl[1].vif.tx_sop && env.ctrl[1].vif.tx_p_valid
+            && env.ctrl[1].vif.tx_p_ready)
+          p_before++;
+        if (ready_seen && env.ctrl[1].vif.tx_sop && env.ctrl[1].vif.tx_np_valid
+            && env.ctrl[1].vif.tx_np_ready)
+          np_started = 1'b1;
+        if (env.ctrl[1].vif.tx_np_ready) ready_seen = 1'b1;
+      end
+      env.check(np_started, $sformatf("round %0d: the read started after its ready rose", round));
+      env.check(env.ctrl[1].tx_first[CLS_NP] <= np_out + 1, "one read left per round");
+      say($sformatf("round %0d: %0d writes started between the NP ready rising and the read",
+                    round, p_before));
+      if (p_before > worst) worst = p_before;
+      env.drain();
+    end
+    env.check(worst <= 1, $sformatf(
+              "at most one write starts ahead of a read that is ready to start (worst %0d)",
+              worst));
+    env.ctrl[1].cred_adv[2] = 64;
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    env.check(env.sb.pending() == 0, "every write and read arrived");
+  endtask
+
   // Completions made by the bridge queued behind a low completion ready, then sent back to back
   task test_gen_burst();
     setup();

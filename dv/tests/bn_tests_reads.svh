@@ -667,3 +667,63 @@
     end
     env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
+
+  // Link of side A down for one cycle while a completion toward it has no beat
+  // on the port. Backpressure and writes toward side A vary from round to round
+  // to open such gaps, and a round without a gap ends without a glitch.
+  task test_cpl_gap_down();
+    int unsigned waited;
+    int unsigned cpl_before;
+    int unsigned hits;
+    bit gap;
+    setup();
+    env.completer_split[1] = 512;
+    hits = 0;
+    for (int round = 0; round < 48; round++) begin
+      env.ctrl[0].tx_ready_pct[2] = (round % 4 == 0) ? 100 : 25 * (round % 4);
+      if (round % 2 == 1)
+        for (int k = 0; k < 6; k++) void'(env.write(1, BAR2 + off(256 * k), 256, BAR_2));
+      cpl_before = env.ctrl[0].tx_first[CLS_CPL];
+      void'(env.read(0, BAR2 + off(512 * round), 512, BAR_2));
+
+      // Wait for the completion toward side A to show no beat in mid-TLP
+      gap = 1'b0;
+      waited = 0;
+      while (!gap && waited < 4000
+             && !(env.ctrl[0].tx_first[CLS_CPL] > cpl_before && !env.ctrl[0].tx_in_tlp)) begin
+        cycles(1, 0);
+        waited++;
+        gap = env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL
+            && !env.ctrl[0].vif.tx_cpl_valid;
+      end
+      if (!gap) begin
+        env.drain(4000);
+        continue;
+      end
+      hits++;
+
+      // Drop the link for one cycle, then discard the partial TLP
+      env.sb.lossy = '{1, 1};
+      env.model.side[0].link = LINK_DOWN;
+      env.ctrl[0].set_link(LINK_DOWN);
+      cycles(1, 0);
+      #0.1;
+      env.ctrl[0].tx_in_tlp = 1'b0;
+      env.model.side[0].link = LINK_L0;
+      env.ctrl[0].set_link(LINK_L0);
+      cycles(300, 0);
+      env.sb.flush(0);
+      env.sb.flush(1);
+      env.sb.lossy = '{0, 0};
+
+      // Check that the port carries clean completions again
+      env.ctrl[0].tx_ready_pct[2] = 100;
+      void'(env.read(0, BAR2 + off(32'h4_0000 + 512 * round), 256, BAR_2));
+      env.drain(4000);
+      env.check(env.sb.pending() == 0, $sformatf("round %0d: the read after the glitch completed",
+                                                 round));
+    end
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    say($sformatf("the link dropped inside a gap of a completion in %0d of 48 rounds", hits));
+    env.check(env.sb.pending() == 0, "every read completed");
+  endtask
