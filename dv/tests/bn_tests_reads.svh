@@ -668,39 +668,38 @@
     env.check(env.sb.pending() == 0, "every read after a glitch completed");
   endtask
 
-  // Link of side A down for one cycle while a completion toward it has no beat
-  // on the port. Backpressure and writes toward side A vary from round to round
-  // to open such gaps, and a round without a gap ends without a glitch.
+  // Link of side A down for one cycle in the middle of a completion toward it,
+  // under completion backpressure and with writes toward side A in flight. The
+  // glitch comes at the round's offset into the completion, or earlier if the
+  // completion shows a gap between beats.
   task test_cpl_gap_down();
     int unsigned waited;
-    int unsigned cpl_before;
-    int unsigned hits;
+    int unsigned gaps;
     bit gap;
     setup();
     env.completer_split[1] = 512;
-    hits = 0;
+    gaps = 0;
     for (int round = 0; round < 48; round++) begin
       env.ctrl[0].tx_ready_pct[2] = (round % 4 == 0) ? 100 : 25 * (round % 4);
       if (round % 2 == 1)
         for (int k = 0; k < 6; k++) void'(env.write(1, BAR2 + off(256 * k), 256, BAR_2));
-      cpl_before = env.ctrl[0].tx_first[CLS_CPL];
       void'(env.read(0, BAR2 + off(512 * round), 512, BAR_2));
 
-      // Wait for the completion toward side A to show no beat in mid-TLP
-      gap = 1'b0;
+      // Wait for the completion toward side A, then for the offset or a gap
       waited = 0;
-      while (!gap && waited < 4000
-             && !(env.ctrl[0].tx_first[CLS_CPL] > cpl_before && !env.ctrl[0].tx_in_tlp)) begin
+      while (!(env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL) && waited < 3000) begin
         cycles(1, 0);
         waited++;
+      end
+      env.check(env.ctrl[0].tx_in_tlp, $sformatf("round %0d: a completion toward side A started",
+                                                 round));
+      gap = 1'b0;
+      for (int k = 0; k < round % 8 && !gap; k++) begin
+        cycles(1, 0);
         gap = env.ctrl[0].tx_in_tlp && env.ctrl[0].tx_cls == CLS_CPL
             && !env.ctrl[0].vif.tx_cpl_valid;
       end
-      if (!gap) begin
-        env.drain(4000);
-        continue;
-      end
-      hits++;
+      if (gap) gaps++;
 
       // Drop the link for one cycle, then discard the partial TLP
       env.sb.lossy = '{1, 1};
@@ -723,7 +722,6 @@
       env.check(env.sb.pending() == 0, $sformatf("round %0d: the read after the glitch completed",
                                                  round));
     end
-    env.ctrl[0].tx_ready_pct[2] = 100;
-    say($sformatf("the link dropped inside a gap of a completion in %0d of 48 rounds", hits));
+    say($sformatf("the glitch met a gap between completion beats in %0d of 48 rounds", gaps));
     env.check(env.sb.pending() == 0, "every read completed");
   endtask
