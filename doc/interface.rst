@@ -1239,6 +1239,14 @@ link reports L0. Work that arrives during the controller's L1 entry
 handshake therefore wakes the link once it is in L1. A doorbell toward a
 sleeping side wakes it in the same way. TLPs toward x start only in L0.
 
+Both outputs are driven from registers, so each follows its conditions one
+cycle late. The permit falls in the cycle after work appears, and wake rises
+in the cycle after busy meets L1 and falls in the cycle after the link reports
+L0. A controller that starts L1 entry in the one cycle in which the permit
+still reads high after work has appeared is safe, because the work keeps x
+busy until it leaves in L0, so wake is raised once the link reports L1, as for
+any work that arrives during the entry handshake.
+
 Performance targets
 -------------------
 
@@ -1282,10 +1290,11 @@ Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
 those of the refused reads. An owed tag stays out of the free list until its
 synthesized completion has entered the completion queue toward y, and is then
-quarantined as after a timeout. Delivery ends within CBUF_BYTES / 64 +
-NUM_TAGS + NP_DEPTH + 32 cycles of ``y_clk`` in which y's link is L0, y's Cpl
-ready is high, the completion at the head has its credits, and no other
-transmit stream holds y's port.
+quarantined as after a timeout. Delivery ends within CBUF_BYTES × 8 / DATA_W
++ NUM_TAGS + NP_DEPTH + 32 cycles of ``y_clk`` in which y's link is L0, y's
+Cpl ready is high, the completion at the head has its credits, and no other
+transmit stream holds y's port. The first term is the buffer's size in beats,
+which is CBUF_BYTES / 64 at the default width.
 
 While x is down, y treats x as unavailable (Classification, row 3), and
 internal operations already queued toward x are still delivered to x's

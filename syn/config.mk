@@ -8,7 +8,10 @@ export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 # Sources and constraints
 export VERILOG_FILES ?= $(addprefix $(BN_ROOT)/,$(shell sed 's/\#.*//' $(BN_ROOT)/rtl/bn_top.f))
-export SDC_FILE ?= $(BN_ROOT)/syn/$(if $(filter bn_top,$(DESIGN_NAME)),constraints.sdc,unit.sdc)
+BN_SDC = $(or $(BN_SDC_$(DESIGN_NAME)),unit.sdc)
+BN_SDC_bn_top = constraints.sdc
+BN_SDC_bn_ord = ord.sdc
+export SDC_FILE ?= $(BN_ROOT)/syn/$(BN_SDC)
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -31,6 +34,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# Die sides of the units whose pins need a longer edge than their cells
+# bn_pm has 2,400 pins, bn_rx 4,648 and bn_xlat 2,869, at about 10 pin places per micron.
+BN_DIE_SIDE_bn_pm = 75.6
+BN_DIE_SIDE_bn_rx = 120.96
+BN_DIE_SIDE_bn_xlat = 86.4
+ifneq ($(BN_DIE_SIDE_$(DESIGN_NAME)),)
+export DIE_AREA = 0 0 $(BN_DIE_SIDE_$(DESIGN_NAME)) $(BN_DIE_SIDE_$(DESIGN_NAME))
+BN_CORE_END := $(shell awk 'BEGIN { print $(BN_DIE_SIDE_$(DESIGN_NAME)) - 2.16 }')
+export CORE_AREA = 2.16 2.16 $(BN_CORE_END) $(BN_CORE_END)
+else
 export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2

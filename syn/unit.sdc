@@ -4,6 +4,17 @@
 set clk_period 2220
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Gated copies of the unit clock
+# At the top these come out of the power manager's clock gates on the same clock, so each
+# one a unit takes as a port is declared with the same period and phase and timed
+# synchronously with clk.
+foreach name {clk_ing clk_egr} {
+  set port [get_ports -quiet $name]
+  if {[llength $port] > 0} {
+    create_clock -name $name -period $clk_period $port
+  }
+}
+
 # Port budgets, as in the top-level constraints
 # The unit's ports are timed as if they met registers of the neighbouring units, so each
 # side of a connection gets a quarter of the period.
@@ -12,7 +23,25 @@ set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
 set output_min [expr {-0.05 * $clk_period}]
 
-set_input_delay -clock clk -max $input_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $input_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_max [all_outputs]
-set_output_delay -clock clk -min $output_min [all_outputs]
+# Gated clock outputs (bn_pm's clk_ing and clk_egr) are clocks of the neighbouring units,
+# not data, so they take no output delay.
+set data_outputs {}
+foreach port [all_outputs] {
+  if {![string match "clk_*" [get_full_name $port]]} {
+    lappend data_outputs $port
+  }
+}
+
+# Take the budgets from the clock at one of the unit's own registers
+# At the top, the neighbouring registers sit at the ends of the same clock tree as this
+# unit's registers. Budgets taken from the ideal clock edge would make the layout fix hold
+# on every input against a tree latency that the real launch has as well.
+set reference [lindex [all_registers -clock_pins -clock [get_clocks clk]] 0]
+if {$reference eq ""} {
+  error "unit constraints: no register on clk to reference the port budgets to"
+}
+
+set_input_delay -clock clk -reference_pin $reference -max $input_max [all_inputs -no_clocks]
+set_input_delay -clock clk -reference_pin $reference -min $input_min [all_inputs -no_clocks]
+set_output_delay -clock clk -reference_pin $reference -max $output_max $data_outputs
+set_output_delay -clock clk -reference_pin $reference -min $output_min $data_outputs
