@@ -48,3 +48,8 @@ export CORE_UTILIZATION ?= 35
 endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# Hold is repaired with a margin, because the repair works at the slow corner and a flop that
+# drives a port directly ended 2 ps short at the fast corner after routing.
+export HOLD_SLACK_MARGIN ?= 20
