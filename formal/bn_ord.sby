@@ -39,4 +39,5 @@ prep -top bn_ord_fv
 [files]
 files.f bn_ord.f
 bn_ord_fv.sv
+bn_fv_clocks.svh
 rtl ../rtl

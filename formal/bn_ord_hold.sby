@@ -29,5 +29,6 @@ prep -top bn_ord_hold_fv
 
 [files]
 bn_ord_hold_fv.sv
+bn_fv_clocks.svh
 rtl/bn_ord_hold.sv ../rtl/bn_ord_hold.sv
 rtl/bn_sync.sv ../rtl/bn_sync.sv
