@@ -13,8 +13,14 @@ module bn_ord_hold_fv #(
     input logic rd_clk_in,
     input logic any_wr_reset,
     input logic any_rd_reset,
-    input logic any_boundary
+    input logic any_boundary,
+    input logic step_clk
 );
+
+  localparam logic [1:0] RUN = 2'b00;
+  localparam logic [1:0] STOP = 2'b01;
+  localparam logic [1:0] CLEAR = 2'b11;
+  localparam logic [1:0] READY = 2'b10;
 
   logic wr_clk;
   logic rd_clk;
@@ -23,12 +29,44 @@ module bn_ord_hold_fv #(
 
   `include "bn_fv_clocks.svh"
 
+  // Sample every solver step into one register. The proof script turns its
+  // flops into flops of the solver's own step, so step_clk is never used as a
+  // clock, and with one clock every step is a clock edge anyway.
+  localparam int unsigned STEP_W = 8;
+
+  logic [STEP_W-1:0] step_d;
+  /* verilator lint_off PROCASSINIT */
+  logic [STEP_W-1:0] step_q = 8'b0000_1111;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge step_clk) step_q <= step_d;
+
   // Resets after the start at any time
   logic wr_rst;
   logic rd_rst;
 
   assign wr_rst = (wr_start_q != 2'd3) || any_wr_reset;
   assign rd_rst = (rd_start_q != 2'd3) || any_rd_reset;
+
+  // Release each reset on its own clock only, as bn_rst_sync does. It may
+  // assert between edges, and it then lasts until its own clock samples it.
+  logic wr_clk_step_q;
+  logic rd_clk_step_q;
+  logic wr_rst_step_q;
+  logic rd_rst_step_q;
+  logic wr_edge;
+  logic rd_edge;
+
+  assign {wr_clk_step_q, rd_clk_step_q, wr_rst_step_q, rd_rst_step_q} = step_q[3:0];
+  assign wr_edge = wr_clk && !wr_clk_step_q;
+  assign rd_edge = rd_clk && !rd_clk_step_q;
+
+  if (!ONE_CLOCK) begin : g_release
+    always_comb begin
+      if (wr_rst_step_q && !wr_rst) assume (wr_edge);
+      if (rd_rst_step_q && !rd_rst) assume (rd_edge);
+    end
+  end
 
   // Synchronize each half's reset into the other clock, as bn_top does
   logic wr_rst_in_rd;
@@ -68,7 +106,8 @@ module bn_ord_hold_fv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   bn_ord_hold #(
-      .SETTLE(8)
+      .SETTLE(4),
+      .DRAIN (10)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),
@@ -95,40 +134,84 @@ module bn_ord_hold_fv #(
       .clear     (rd_clear)
   );
 
-  // A reset may last any number of cycles, and in the single task it begins
-  // only between handshakes
-  logic wr_reset_q;
-  logic rd_reset_q;
+  // Sample the other half's reset at three edges of each clock
+  logic [2:0] rd_rst_at_wr_q;
+  logic [2:0] wr_rst_at_rd_q;
 
   always_ff @(posedge wr_clk) begin
-    wr_reset_q <= any_wr_reset;
+    rd_rst_at_wr_q <= {rd_rst_at_wr_q[1:0], rd_rst};
   end
 
   always_ff @(posedge rd_clk) begin
-    rd_reset_q <= any_rd_reset;
+    wr_rst_at_rd_q <= {wr_rst_at_rd_q[1:0], wr_rst};
   end
 
-  if (SINGLE) begin : g_single
-    always_comb begin
-      if (any_wr_reset && !wr_reset_q) assume (wr_run && rd_run && !rd_reset_q);
-      if (any_rd_reset && !rd_reset_q) assume (wr_run && rd_run && !wr_reset_q);
+  // Track, for each half, whether the other half has passed through CLEAR out
+  // of reset since this half last ran or was reset, and since the other half's
+  // reset was last sampled two edges ago. A reset sampled later than that has
+  // not yet crossed the synchronizer.
+  logic wr_fresh_q;
+  logic rd_fresh_q;
+  logic wr_run_step_q;
+  logic rd_run_step_q;
+  logic wr_fresh_d;
+  logic rd_fresh_d;
+
+  assign {wr_fresh_q, rd_fresh_q, wr_run_step_q, rd_run_step_q} = step_q[7:4];
+
+  always_comb begin
+    wr_fresh_d = wr_fresh_q;
+    if (wr_rst || wr_run) begin
+      wr_fresh_d = 1'b0;
+    end else if (rd_state == CLEAR && !rd_rst) begin
+      wr_fresh_d = 1'b1;
+    end else if (rd_rst_at_wr_q[1]) begin
+      wr_fresh_d = 1'b0;
+    end
+    rd_fresh_d = rd_fresh_q;
+    if (rd_rst || rd_run) begin
+      rd_fresh_d = 1'b0;
+    end else if (wr_state == CLEAR && !wr_rst) begin
+      rd_fresh_d = 1'b1;
+    end else if (wr_rst_at_rd_q[1]) begin
+      rd_fresh_d = 1'b0;
+    end
+  end
+
+  assign step_d = {wr_fresh_d, rd_fresh_d, wr_run, rd_run, wr_clk, rd_clk, wr_rst, rd_rst};
+
+  // A half runs again only on an other half that has cleared since, and never
+  // on one whose reset it sampled at its last three edges. A half's state is
+  // free until its first edge applies the start reset.
+  always_comb begin
+    if (wr_start_q != 2'd0 && wr_run && !wr_run_step_q) begin
+      assert (wr_fresh_q);
+      assert (rd_rst_at_wr_q != 3'b111);
+    end
+    if (rd_start_q != 2'd0 && rd_run && !rd_run_step_q) begin
+      assert (rd_fresh_q);
+      assert (wr_rst_at_rd_q != 3'b111);
     end
   end
 
   // Count the cycles of each clock after the later of the reset release and
   // the read half leaving its running state. A read half that runs again while
-  // the write half is stopped must stop once more, at a TLP boundary.
+  // the write half is stopped must stop once more, at a TLP boundary. The
+  // counts stop one past the bound.
+  localparam int unsigned COUNT_W = $clog2(HOLD_BOUND + 2);
+  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(HOLD_BOUND + 1);
+
   logic handshake;
   logic counting;
   logic rd_stopped_q;
-  logic [5:0] hold_wr_q;
-  logic [5:0] hold_rd_q;
+  logic [COUNT_W-1:0] hold_wr_q;
+  logic [COUNT_W-1:0] hold_rd_q;
 
   assign handshake = wr_rst || rd_rst || !wr_run || !rd_run;
   assign counting = handshake && !wr_rst && !rd_rst && (rd_stopped_q || !rd_run);
 
   always_ff @(posedge rd_clk) begin
-    if (!handshake || (rd_run && wr_state == 2'b01)) begin
+    if (!handshake || (rd_run && wr_state == STOP)) begin
       rd_stopped_q <= 1'b0;
     end else if (!rd_run) begin
       rd_stopped_q <= 1'b1;
@@ -138,7 +221,7 @@ module bn_ord_hold_fv #(
   always_ff @(posedge wr_clk) begin
     if (!counting) begin
       hold_wr_q <= '0;
-    end else if (hold_wr_q != 6'h3F) begin
+    end else if (hold_wr_q != COUNT_MAX) begin
       hold_wr_q <= hold_wr_q + 1'b1;
     end
   end
@@ -146,15 +229,34 @@ module bn_ord_hold_fv #(
   always_ff @(posedge rd_clk) begin
     if (!counting) begin
       hold_rd_q <= '0;
-    end else if (hold_rd_q != 6'h3F) begin
+    end else if (hold_rd_q != COUNT_MAX) begin
       hold_rd_q <= hold_rd_q + 1'b1;
     end
   end
 
-  // Both halves run again within the bound
-  always_ff @(posedge rd_clk) begin
-    if (wr_start_q == 2'd3 && rd_start_q == 2'd3) begin
-      assert (!(hold_wr_q > 6'(HOLD_BOUND) && hold_rd_q > 6'(HOLD_BOUND)));
+  // Begin each reset only between handshakes in the single tasks
+  if (SINGLE) begin : g_single
+    always_comb begin
+      if (wr_rst && !wr_rst_step_q) assume (wr_run && rd_run && !rd_rst && !rd_stopped_q);
+      if (rd_rst && !rd_rst_step_q) assume (wr_run && rd_run && !wr_rst && !rd_stopped_q);
+    end
+  end
+
+  // Both halves run again within the bound. A stopped clock stops the bound.
+  logic started;
+
+  assign started = (wr_start_q == 2'd3) && (rd_start_q == 2'd3);
+
+  always_comb begin
+    if (CLOCK_FAIR && started) begin
+      assert (!(hold_wr_q == COUNT_MAX && hold_rd_q == COUNT_MAX));
+    end
+  end
+
+  // A read half stopped once runs again only with the write half
+  always_comb begin
+    if (SINGLE && started && rd_stopped_q && rd_run) begin
+      assert (wr_state != STOP);
     end
   end
 
@@ -164,7 +266,7 @@ module bn_ord_hold_fv #(
     logic rd_again_q;
 
     always_ff @(posedge rd_clk) begin
-      if (rd_start_q != 2'd3) begin
+      if (!started) begin
         wr_again_q <= 1'b0;
         rd_again_q <= 1'b0;
       end else begin
@@ -173,9 +275,9 @@ module bn_ord_hold_fv #(
       end
     end
 
-    always_ff @(posedge rd_clk) begin
-      cover (wr_again_q && !handshake);
-      cover (rd_again_q && !handshake);
+    always_comb begin
+      cover (wr_again_q && !rd_again_q && !handshake);
+      cover (rd_again_q && !wr_again_q && !handshake);
       cover (wr_again_q && rd_again_q && !handshake);
     end
   end

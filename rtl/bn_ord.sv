@@ -106,7 +106,8 @@ module bn_ord
 
   // Headers admitted before a hold must leave the header pipeline before release
   bn_ord_hold #(
-      .SETTLE(8)
+      .SETTLE(4),
+      .DRAIN (10)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),

@@ -1,7 +1,8 @@
 // Held reset handshake of one crossing half
 
 module bn_ord_hold #(
-    parameter int unsigned SETTLE = 4
+    parameter int unsigned SETTLE = 4,
+    parameter int unsigned DRAIN  = 0
 ) (
     input  logic       clk,
     input  logic       rst,
@@ -23,12 +24,16 @@ module bn_ord_hold #(
   } hold_state_e;
 
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+  // One spare count keeps the width legal for a drain of zero
+  localparam int unsigned DRAIN_W = $clog2(DRAIN + 2);
 
   hold_state_e state_q;
   hold_state_e peer;
   logic [1:0] peer_sync;
   logic [SETTLE_W-1:0] settle_q;
   logic settled;
+  logic [DRAIN_W-1:0] drain_q;
+  logic drained;
   logic peer_running;
   logic peer_stopped;
   logic peer_leaving;
@@ -57,6 +62,20 @@ module bn_ord_hold #(
   // asserts never shows STOP. Leaving STOP still waits for the peer's own reset states.
   assign peer_leaving = peer_stopped || peer_rst;
   assign settled = (settle_q == SETTLE_W'(SETTLE));
+  assign drained = (drain_q == DRAIN_W'(DRAIN));
+
+  // Count the cycles since this half stopped, so work accepted ahead of the stop
+  // has left before it runs again. An own reset flushes that work. Only RUN waits
+  // for the drain, so the peer can run as soon as this half is READY.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_q <= DRAIN_W'(DRAIN);
+    end else if (state_q == HOLD_RUN) begin
+      drain_q <= '0;
+    end else if (!drained) begin
+      drain_q <= drain_q + 1'b1;
+    end
+  end
 
   // Clear the outgoing counts once the peer is seen in its own reset states.
   // In reset, CLEAR and READY clear them again at once. That changes nothing
@@ -89,22 +108,23 @@ module bn_ord_hold #(
             settle_q <= '0;
           end
         end
-        // Stay in CLEAR while the peer is in STOP, so the peer can see it
+        // Stay in CLEAR while the peer is in STOP or reset, so the peer can see it
         HOLD_CLEAR: begin
           if (peer_running) begin
             state_q <= HOLD_STOP;
-          end else if (settled && !peer_stopped) begin
+          end else if (settled && !peer_leaving) begin
             state_q <= HOLD_READY;
           end else if (!settled) begin
             settle_q <= settle_q + 1'b1;
           end
         end
-        // Return to CLEAR when the peer starts over from STOP
+        // Return to CLEAR when the peer starts over. Its synchronized reset
+        // arrives a cycle ahead of its STOP.
         HOLD_READY: begin
-          if (peer_stopped) begin
+          if (peer_leaving) begin
             state_q  <= HOLD_CLEAR;
             settle_q <= '0;
-          end else if (peer == HOLD_READY || peer_running) begin
+          end else if (drained && (peer == HOLD_READY || peer_running)) begin
             state_q <= HOLD_RUN;
           end
         end
