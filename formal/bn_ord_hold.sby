@@ -9,13 +9,11 @@ stopped_clock
 [options]
 cover: mode cover
 cover: depth 60
-single: mode bmc
-single: depth 40
+single: mode prove
 single_two: mode bmc
 single_two: depth 80
 single_two: multiclock on
-one_clock: mode bmc
-one_clock: depth 40
+one_clock: mode prove
 two_clock: mode bmc
 two_clock: depth 80
 two_clock: multiclock on
@@ -25,8 +23,8 @@ stopped_clock: multiclock on
 
 [engines]
 cover: smtbmc yices
-single: abc bmc3
-one_clock: abc bmc3
+single: abc pdr
+one_clock: abc pdr
 single_two: abc bmc3
 two_clock: abc bmc3
 stopped_clock: abc bmc3

@@ -61,10 +61,12 @@ module bn_ord_hold_fv #(
   assign wr_edge = wr_clk && !wr_clk_step_q;
   assign rd_edge = rd_clk && !rd_clk_step_q;
 
+  // Skip steps in which neither clock moves, because nothing is sampled in them
   if (!ONE_CLOCK) begin : g_release
     always_comb begin
       if (wr_rst_step_q && !wr_rst) assume (wr_edge);
       if (rd_rst_step_q && !rd_rst) assume (rd_edge);
+      assume (wr_clk != wr_clk_step_q || rd_clk != rd_clk_step_q);
     end
   end
 
@@ -106,8 +108,7 @@ module bn_ord_hold_fv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   bn_ord_hold #(
-      .SETTLE(4),
-      .DRAIN (10)
+      .DRAIN(10)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),
@@ -120,9 +121,7 @@ module bn_ord_hold_fv #(
       .clear     (wr_clear)
   );
 
-  bn_ord_hold #(
-      .SETTLE(4)
-  ) u_hold_rd (
+  bn_ord_hold u_hold_rd (
       .clk       (rd_clk),
       .rst       (rd_rst),
       .boundary  (any_boundary),
@@ -147,49 +146,55 @@ module bn_ord_hold_fv #(
   end
 
   // Track, for each half, whether the other half has passed through CLEAR out
-  // of reset since this half last ran or was reset, and since the other half's
-  // reset was last sampled two edges ago. A reset sampled later than that has
-  // not yet crossed the synchronizer.
+  // of reset since its own last reset and since this half last ran or was
+  // reset. Each half samples that flag at its edges with the delay of its
+  // state synchronizer, so the flag it sees is the one of the state it acts on.
   logic wr_fresh_q;
   logic rd_fresh_q;
   logic wr_run_step_q;
   logic rd_run_step_q;
   logic wr_fresh_d;
   logic rd_fresh_d;
+  logic [2:0] wr_fresh_seen_q;
+  logic [2:0] rd_fresh_seen_q;
 
   assign {wr_fresh_q, rd_fresh_q, wr_run_step_q, rd_run_step_q} = step_q[7:4];
 
   always_comb begin
     wr_fresh_d = wr_fresh_q;
-    if (wr_rst || wr_run) begin
+    if (rd_rst || wr_rst || wr_run) begin
       wr_fresh_d = 1'b0;
-    end else if (rd_state == CLEAR && !rd_rst) begin
+    end else if (rd_state == CLEAR) begin
       wr_fresh_d = 1'b1;
-    end else if (rd_rst_at_wr_q[1]) begin
-      wr_fresh_d = 1'b0;
     end
     rd_fresh_d = rd_fresh_q;
-    if (rd_rst || rd_run) begin
+    if (wr_rst || rd_rst || rd_run) begin
       rd_fresh_d = 1'b0;
-    end else if (wr_state == CLEAR && !wr_rst) begin
+    end else if (wr_state == CLEAR) begin
       rd_fresh_d = 1'b1;
-    end else if (wr_rst_at_rd_q[1]) begin
-      rd_fresh_d = 1'b0;
     end
   end
 
   assign step_d = {wr_fresh_d, rd_fresh_d, wr_run, rd_run, wr_clk, rd_clk, wr_rst, rd_rst};
 
-  // A half runs again only on an other half that has cleared since, and never
-  // on one whose reset it sampled at its last three edges. A half's state is
-  // free until its first edge applies the start reset.
+  always_ff @(posedge wr_clk) begin
+    wr_fresh_seen_q <= {wr_fresh_seen_q[1:0], wr_fresh_d};
+  end
+
+  always_ff @(posedge rd_clk) begin
+    rd_fresh_seen_q <= {rd_fresh_seen_q[1:0], rd_fresh_d};
+  end
+
+  // A half runs again only on an other half that had cleared when it was
+  // sampled, and never on one whose reset it sampled at its last three edges.
+  // A half's state is free until its first edge applies the start reset.
   always_comb begin
     if (wr_start_q != 2'd0 && wr_run && !wr_run_step_q) begin
-      assert (wr_fresh_q);
+      assert (wr_fresh_seen_q[2]);
       assert (rd_rst_at_wr_q != 3'b111);
     end
     if (rd_start_q != 2'd0 && rd_run && !rd_run_step_q) begin
-      assert (rd_fresh_q);
+      assert (rd_fresh_seen_q[2]);
       assert (wr_rst_at_rd_q != 3'b111);
     end
   end

@@ -106,8 +106,7 @@ module bn_ord
 
   // Headers admitted before a hold must leave the header pipeline before release
   bn_ord_hold #(
-      .SETTLE(4),
-      .DRAIN (10)
+      .DRAIN(10)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),
@@ -120,9 +119,7 @@ module bn_ord
       .clear     (wr_clear)
   );
 
-  bn_ord_hold #(
-      .SETTLE(4)
-  ) u_hold_rd (
+  bn_ord_hold u_hold_rd (
       .clk       (rd_clk),
       .rst       (rd_rst),
       .boundary  (rd_boundary),

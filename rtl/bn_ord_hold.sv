@@ -1,8 +1,7 @@
 // Held reset handshake of one crossing half
 
 module bn_ord_hold #(
-    parameter int unsigned SETTLE = 4,
-    parameter int unsigned DRAIN  = 0
+    parameter int unsigned DRAIN = 0
 ) (
     input  logic       clk,
     input  logic       rst,
@@ -23,15 +22,12 @@ module bn_ord_hold #(
     HOLD_READY = 2'b10
   } hold_state_e;
 
-  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
   // One spare count keeps the width legal for a drain of zero
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 2);
 
   hold_state_e state_q;
   hold_state_e peer;
   logic [1:0] peer_sync;
-  logic [SETTLE_W-1:0] settle_q;
-  logic settled;
   logic [DRAIN_W-1:0] drain_q;
   logic drained;
   logic peer_running;
@@ -61,7 +57,6 @@ module bn_ord_hold #(
   // Stop also on the peer's synchronized reset, because a peer whose clock stops as its reset
   // asserts never shows STOP. Leaving STOP still waits for the peer's own reset states.
   assign peer_leaving = peer_stopped || peer_rst;
-  assign settled = (settle_q == SETTLE_W'(SETTLE));
   assign drained = (drain_q == DRAIN_W'(DRAIN));
 
   // Count the cycles since this half stopped, so work accepted ahead of the stop
@@ -92,7 +87,6 @@ module bn_ord_hold #(
       end else begin
         state_q <= HOLD_STOP;
       end
-      settle_q <= '0;
     end else begin
       case (state_q)
         HOLD_RUN: begin
@@ -104,26 +98,24 @@ module bn_ord_hold #(
         // RUN that may be a value left over from before the peer's clock ran
         HOLD_STOP: begin
           if (peer_in_reset) begin
-            state_q  <= HOLD_CLEAR;
-            settle_q <= '0;
+            state_q <= HOLD_CLEAR;
           end
         end
-        // Stay in CLEAR while the peer is in STOP or reset, so the peer can see it
+        // Stay in CLEAR while the peer is in STOP or reset, so the peer can see
+        // it. READY comes at least one cycle after the clear, so a peer that
+        // samples READY has already sampled the cleared counts.
         HOLD_CLEAR: begin
           if (peer_running) begin
             state_q <= HOLD_STOP;
-          end else if (settled && !peer_leaving) begin
+          end else if (!peer_leaving) begin
             state_q <= HOLD_READY;
-          end else if (!settled) begin
-            settle_q <= settle_q + 1'b1;
           end
         end
         // Return to CLEAR when the peer starts over. Its synchronized reset
         // arrives a cycle ahead of its STOP.
         HOLD_READY: begin
           if (peer_leaving) begin
-            state_q  <= HOLD_CLEAR;
-            settle_q <= '0;
+            state_q <= HOLD_CLEAR;
           end else if (drained && (peer == HOLD_READY || peer_running)) begin
             state_q <= HOLD_RUN;
           end
