@@ -32,11 +32,11 @@ module bn_ord_hold_fv #(
   // Sample every solver step into one register. The proof script turns its
   // flops into flops of the solver's own step, so step_clk is never used as a
   // clock, and with one clock every step is a clock edge anyway.
-  localparam int unsigned STEP_W = 8;
+  localparam int unsigned STEP_W = 12;
 
   logic [STEP_W-1:0] step_d;
   /* verilator lint_off PROCASSINIT */
-  logic [STEP_W-1:0] step_q = 8'b0000_1111;
+  logic [STEP_W-1:0] step_q = 12'b0101_0000_1111;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge step_clk) step_q <= step_d;
@@ -175,7 +175,9 @@ module bn_ord_hold_fv #(
     end
   end
 
-  assign step_d = {wr_fresh_d, rd_fresh_d, wr_run, rd_run, wr_clk, rd_clk, wr_rst, rd_rst};
+  assign step_d = {
+    wr_state, rd_state, wr_fresh_d, rd_fresh_d, wr_run, rd_run, wr_clk, rd_clk, wr_rst, rd_rst
+  };
 
   always_ff @(posedge wr_clk) begin
     wr_fresh_seen_q <= {wr_fresh_seen_q[1:0], wr_fresh_d};
@@ -258,14 +260,32 @@ module bn_ord_hold_fv #(
     end
   end
 
-  // A read half stopped once runs again only with the write half
+  // After a single reset each half steps once through STOP, CLEAR, READY and
+  // RUN. It never falls back from CLEAR or READY on its own, and a read half
+  // stopped once runs again only with the write half.
+  logic [1:0] wr_state_step_q;
+  logic [1:0] rd_state_step_q;
+
+  assign {wr_state_step_q, rd_state_step_q} = step_q[11:8];
+
   always_comb begin
-    if (SINGLE && started && rd_stopped_q && rd_run) begin
-      assert (wr_state != STOP);
+    if (SINGLE && started) begin
+      if (!wr_rst_step_q) begin
+        assert (!(wr_state_step_q == CLEAR && wr_state == STOP));
+        assert (!(wr_state_step_q == READY && wr_state == CLEAR));
+      end
+      if (!rd_rst_step_q) begin
+        assert (!(rd_state_step_q == CLEAR && rd_state == STOP));
+        assert (!(rd_state_step_q == READY && rd_state == CLEAR));
+      end
+      if (rd_stopped_q && rd_run) begin
+        assert (wr_state != STOP);
+      end
     end
   end
 
-  // A reset of each half after the start, followed by the end of its handshake
+  // The end of the start handshake, and with one clock a reset of each half
+  // after the start followed by the end of its handshake
   if (COVER) begin : g_cover
     logic wr_again_q;
     logic rd_again_q;
@@ -281,9 +301,12 @@ module bn_ord_hold_fv #(
     end
 
     always_comb begin
-      cover (wr_again_q && !rd_again_q && !handshake);
-      cover (rd_again_q && !wr_again_q && !handshake);
-      cover (wr_again_q && rd_again_q && !handshake);
+      cover (started && !handshake);
+      if (ONE_CLOCK) begin
+        cover (wr_again_q && !rd_again_q && !handshake);
+        cover (rd_again_q && !wr_again_q && !handshake);
+        cover (wr_again_q && rd_again_q && !handshake);
+      end
     end
   end
 
