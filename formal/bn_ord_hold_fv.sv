@@ -61,11 +61,32 @@ module bn_ord_hold_fv #(
   assign wr_edge = wr_clk && !wr_clk_step_q;
   assign rd_edge = rd_clk && !rd_clk_step_q;
 
+  // Count the edges of each clock in its reset. The release comes on the
+  // third, because bn_rst_sync releases on the third edge after its input.
+  logic [1:0] wr_rst_edges_q;
+  logic [1:0] rd_rst_edges_q;
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst) begin
+      wr_rst_edges_q <= '0;
+    end else if (wr_rst_edges_q != 2'd3) begin
+      wr_rst_edges_q <= wr_rst_edges_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst) begin
+      rd_rst_edges_q <= '0;
+    end else if (rd_rst_edges_q != 2'd3) begin
+      rd_rst_edges_q <= rd_rst_edges_q + 1'b1;
+    end
+  end
+
   // Skip steps in which neither clock moves, because nothing is sampled in them
   if (!ONE_CLOCK) begin : g_release
     always_comb begin
-      if (wr_rst_step_q && !wr_rst) assume (wr_edge);
-      if (rd_rst_step_q && !rd_rst) assume (rd_edge);
+      if (wr_rst_step_q && !wr_rst) assume (wr_edge && wr_rst_edges_q == 2'd3);
+      if (rd_rst_step_q && !rd_rst) assume (rd_edge && rd_rst_edges_q == 2'd3);
       assume (wr_clk != wr_clk_step_q || rd_clk != rd_clk_step_q);
     end
   end
