@@ -5,7 +5,8 @@ FORMAL_TIMEOUT ?= 480
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
 FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
-               bn_ord:hold bn_ord_hold:cover bn_ord_hold:single bn_ord_hold:single_two bn_ord_hold:one_clock \
+               bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:single bn_ord_hold:one_clock \
+               bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 
