@@ -129,7 +129,7 @@ module bn_ord_hold_fv #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   bn_ord_hold #(
-      .DRAIN(10)
+      .DRAIN(12)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),

@@ -104,9 +104,11 @@ module bn_ord
   logic wr_half_rst;
   logic rd_half_rst;
 
-  // Headers admitted before a hold must leave the header pipeline before release
+  // Keep the write half held 13 cycles after a stop or its own reset. Headers
+  // admitted before a hold leave the header pipeline in that time, and requests
+  // waiting at the receive port when a reset ends can enter before the quiet period.
   bn_ord_hold #(
-      .DRAIN(10)
+      .DRAIN(12)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),

@@ -59,13 +59,12 @@ module bn_ord_hold #(
   assign peer_leaving = peer_stopped || peer_rst;
   assign drained = (drain_q == DRAIN_W'(DRAIN));
 
-  // Count the cycles since this half stopped, so work accepted ahead of the stop
-  // has left before it runs again. An own reset flushes that work. Only RUN waits
-  // for the drain, so the peer can run as soon as this half is READY.
+  // Count the cycles since this half stopped or left its own reset, so work
+  // accepted ahead of the stop has left before it runs again, and requests that
+  // wait at release can enter before the quiet period. Only RUN waits for the
+  // drain, so the peer can run as soon as this half is READY.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      drain_q <= DRAIN_W'(DRAIN);
-    end else if (state_q == HOLD_RUN) begin
+    if (rst || state_q == HOLD_RUN) begin
       drain_q <= '0;
     end else if (!drained) begin
       drain_q <= drain_q + 1'b1;
