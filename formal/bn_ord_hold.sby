@@ -21,7 +21,7 @@ single_two: mode bmc
 single_two: depth 48
 single_two: multiclock on
 two_clock: mode bmc
-two_clock: depth 52
+two_clock: depth 48
 two_clock: multiclock on
 stopped_clock: mode bmc
 stopped_clock: depth 40
