@@ -29,9 +29,9 @@ module bn_ord_hold_fv #(
 
   `include "bn_fv_clocks.svh"
 
-  // Sample every solver step into one register. The proof script turns its
-  // flops into flops of the solver's own step, so step_clk is never used as a
-  // clock, and with one clock every step is a clock edge anyway.
+  // Sample every solver step into one register. The proof script makes its
+  // flops step with the solver, so the step_clk input itself is never driven.
+  // With one clock every step is a clock edge anyway.
   localparam int unsigned STEP_W = 12;
 
   logic [STEP_W-1:0] step_d;
@@ -61,8 +61,8 @@ module bn_ord_hold_fv #(
   assign wr_edge = wr_clk && !wr_clk_step_q;
   assign rd_edge = rd_clk && !rd_clk_step_q;
 
-  // Count the edges of each clock in its reset. The release comes on the
-  // third, because bn_rst_sync releases on the third edge after its input.
+  // Count the edges of each clock in its reset. The release comes on the third
+  // edge or later, because bn_rst_sync releases on the third edge after its input.
   logic [1:0] wr_rst_edges_q;
   logic [1:0] rd_rst_edges_q;
 
