@@ -104,9 +104,11 @@ module bn_ord
   logic wr_half_rst;
   logic rd_half_rst;
 
-  // Headers admitted before a hold must leave the header pipeline before release
+  // Keep the write half held 13 cycles after a stop or its own reset. Headers
+  // admitted before a hold leave the header pipeline in that time, and requests
+  // waiting at the receive port when a reset ends can enter before the quiet period.
   bn_ord_hold #(
-      .SETTLE(8)
+      .DRAIN(12)
   ) u_hold_wr (
       .clk       (wr_clk),
       .rst       (wr_rst),
@@ -119,9 +121,7 @@ module bn_ord
       .clear     (wr_clear)
   );
 
-  bn_ord_hold #(
-      .SETTLE(4)
-  ) u_hold_rd (
+  bn_ord_hold u_hold_rd (
       .clk       (rd_clk),
       .rst       (rd_rst),
       .boundary  (rd_boundary),
