@@ -1,18 +1,19 @@
 # Mutant run: make mutants
 #
 # Every row of dv/mutants/mutants.tsv is applied to its own copy of the tree
-# and run against its catching run, after the unmutated tree has run the same
-# catching runs. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row) can
-# be set on the command line. The builds share objects through ccache when it
-# is installed.
+# and run against its catching run. The unmutated tree must pass the same runs
+# first, and the up-to-date results of a make test in the same build folder
+# count for that. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row)
+# can be set on the command line.
 
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_LIMIT ?= 1500
 
 mutants:
-	@MUTANT_BUILD=$(BUILD)/mutants MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_LIMIT=$(MUTANT_LIMIT) dv/mutants/run.sh
+	@MUTANT_BUILD=$(BUILD)/mutants MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
+	  MUTANT_LIMIT=$(MUTANT_LIMIT) dv/mutants/run.sh
 
 # Rows whose catching test is the bn_npt unit testbench
 mutants-npt:
-	@MUTANT_BUILD=$(BUILD)/mutants-npt MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_LIMIT=$(MUTANT_LIMIT) \
-	  MUTANT_TESTS='^test-npt$$' dv/mutants/run.sh
+	@MUTANT_BUILD=$(BUILD)/mutants-npt MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
+	  MUTANT_LIMIT=$(MUTANT_LIMIT) MUTANT_TESTS='^test-npt$$' dv/mutants/run.sh

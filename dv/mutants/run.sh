@@ -6,6 +6,8 @@
 # row of dv/mutants/mutants.tsv runs. A catching run is test-npt or a run of
 # dv/dv.mk as build/run, optionally narrowed to build/run/test+test. Each run
 # works in its own copy under build/mutants and never writes to rtl/ or dv/.
+# MUTANT_RESULTS names the build folder of a make test on this tree, whose
+# up-to-date passing results stand in for the unmutated runs.
 
 set -u
 self=$(realpath "$0")
@@ -14,6 +16,7 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 table=dv/mutants/mutants.tsv
 out=${MUTANT_BUILD:-build/mutants}
 limit=${MUTANT_LIMIT:-1500}
+results=${MUTANT_RESULTS:-}
 jobs=${MUTANT_JOBS:-$(nproc)}
 export TMPDIR=${TMPDIR:-/tmp}
 
@@ -29,16 +32,17 @@ left() {
   echo $seconds
 }
 
-# Build at -O0, because a mutant build runs only its short catching tests.
-# Every unmutated object is shared through ccache, which must not compare the
-# mtimes of the freshly generated headers.
+# Build at -O0 and without coverage, because a mutant build runs only its short
+# catching tests. Nearly every mutant changes the model header that all of the
+# generated C++ includes, so ccache saves little beyond repeated builds.
 MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
+mkdir -p "$out"
+npt_flags=$(realpath "$out")/npt_flags.mk
+[ -n "${MUTANT_WORKER:-}" ] \
+  || echo 'override NPT_UNIT_FLAGS := $(filter-out --coverage-%,$(NPT_UNIT_FLAGS))' > "$npt_flags"
 if command -v ccache > /dev/null; then
-  mkdir -p "$out"
   export OBJCACHE=ccache CCACHE_DIR=$(realpath "$out")/ccache CCACHE_BASEDIR=$(realpath "$out")
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-else
-  echo "mutants: ccache not found, every build compiles in full"
 fi
 
 # Wait for session pid, and end every process in it at the first line of log
@@ -81,20 +85,21 @@ tests_of() {
 }
 
 # Run the bn_npt unit configurations one at a time and stop at the first failed check.
+# The log is line buffered, so the first error line ends the run at once.
 # Print passed, failed, not built, no verdict or timed out.
 run_npt() {
   local dir=$1 deadline=$2 config unit pid verdict=passed
   for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
     unit=$dir/build/npt-unit/$config
     echo "mutants: $dir test-npt $config" >> "$dir/test.log"
-    timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk BUILD=build \
+    timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk -f "$npt_flags" BUILD=build \
       "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
     if [ ! -x "$unit/Vtb_npt" ]; then
       if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
       return
     fi
     rm -f "$unit/run.log"
-    (cd "$unit" && exec setsid ./Vtb_npt +verilator+seed+1 > run.log 2>&1) &
+    (cd "$unit" && exec setsid stdbuf -oL ./Vtb_npt +verilator+seed+1 > run.log 2>&1) &
     pid=$!
     watch "$pid" "$unit/run.log" '^FAIL|error at cycle|Assertion failed'
     if grep -qE '^FAIL|error at cycle|Assertion failed' "$unit/run.log"; then verdict=failed
@@ -116,7 +121,7 @@ run_tests() {
   config=${catch%%/*}
   run=${catch#*/}
   run=${run%%/*}
-  timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" \
+  timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
     "build/dv/$config/Vbn_tb_top" > "$dir/test.log" 2>&1
   if [ ! -x "$dir/build/dv/$config/Vbn_tb_top" ]; then
     if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
@@ -126,7 +131,7 @@ run_tests() {
     result=$dir/build/dv/$config/$run.result
     sim=$dir/build/dv/$config/$run.log
     rm -f "$result" "$sim"
-    setsid make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" \
+    setsid make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
       "DV_RUNS_$config=$run:$seed:$test" "build/dv/$config/$run.result" >> "$dir/test.log" 2>&1 &
     pid=$!
     watch "$pid" "$sim" 'Assertion failed|CHECK FAILED| ERROR |^FAILED '
@@ -143,6 +148,30 @@ run_tests() {
   echo "$verdict"
 }
 
+# Check that make test passed the catching runs of one build on this very tree
+passed_by_test() {
+  local base=$1 config catch run log
+  [ -n "$results" ] || return 1
+  if [ "$base" = npt ]; then
+    for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
+      log=$results/npt-unit/$config/run.log
+      make -q -f dv/unit/npt/npt.mk "BUILD=$results" "$log" 2> /dev/null || return 1
+      grep -qE '^[1-9][0-9]* passed, 0 failed$' "$log" || return 1
+    done
+    return 0
+  fi
+  for catch in $(catching_runs "$base"); do
+    config=${catch%%/*}
+    run=${catch#*/}
+    run=${run%%/*}
+    log=$results/dv/$config/$run.result
+    make -q "BUILD=$results" "$log" 2> /dev/null || return 1
+    while read -r _ test; do
+      grep -qx "PASSED $config $test" "$log" || return 1
+    done < <(tests_of "$catch")
+  done
+}
+
 # Catching runs of the rows, or of those of one build (base-<config>), one a line
 catching_runs() {
   awk -F'\t' -v config="${1:-}" '!/^#/ && (config == "" || index($7, config "/") == 1) { print $7 }' "$table" \
@@ -154,6 +183,12 @@ run_one() {
   local id=$1 dir=$out/$1 file line kind old new catch text status start=$SECONDS deadline
   deadline=$((SECONDS + limit))
   rm -rf "$dir"
+  if [[ $id == base-* ]] && passed_by_test "${id#base-}"; then
+    mkdir -p "$dir"
+    echo passed > "$dir/status"
+    echo "mutants: $id unmutated passed in make test ($results)"
+    return
+  fi
   cp -r "$out/tree" "$dir"
 
   if [ "$id" = base-npt ]; then
@@ -211,7 +246,7 @@ run_one() {
     case $status in
       failed) status=killed ;;
       passed) status=survived ;;
-      "timed out") status="survived (wall-clock limit)" ;;
+      "timed out") status="no verdict (wall-clock limit)" ;;
     esac
   fi
   echo "$status" > "$dir/status"
@@ -257,7 +292,10 @@ for id in $ids; do
       fi
       ;;
     "line gone") gone=$((gone + 1)) ;;
-    *) not_built=$((not_built + 1)) ;;
+    *)
+      echo "mutants: $id $(cat "$out/$id/status" 2> /dev/null || echo 'has no status')"
+      not_built=$((not_built + 1))
+      ;;
   esac
 done
 [ $gone -eq 0 ] || echo "mutants: $gone rows whose line is gone"
