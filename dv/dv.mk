@@ -22,6 +22,9 @@ DV_COV_FILES := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
 # faster than at -O0.
 DV_CXX := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
+# Build the plain set at -O0, because its runs are short and the build is most of its time
+DV_CXX_plain := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # Parameter sets, each a separate build. The small and large builds sweep the
 # tag, segment and requester-ID counts together. Every build but plain shortens
 # the completion timeout, because the post-reset read quarantine lasts 8 ticks
@@ -128,7 +131,7 @@ $(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES) $(DV_CO
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "build $(1)"
-	@$(DV_VERILATOR) $(DV_COVERAGE) $(DV_CXX) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
+	@$(DV_VERILATOR) $(DV_COVERAGE) $(or $(DV_CXX_$(1)),$(DV_CXX)) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
 	  --Mdir $$(@D) dv/coverage/bn_cov.vlt $(RTL_FILES) $$(DV_CHK_FILES) dv/coverage/bn_cov.sv \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
 	  || echo "build $(1) failed, see $$(@D)/build.log"
