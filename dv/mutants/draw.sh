@@ -126,7 +126,8 @@ if [ ! -f "$table" ]; then
     printf '# id\tfile\tline\tkind\told\tnew\ttest\n'
   } > "$table"
 fi
-next_id=$(grep -vc '^#' "$table" || true)
+# Number new rows after the highest id, because rows whose line is gone leave the table
+next_id=$(awk -F'\t' '!/^#/ { id = substr($1, 2) + 0; if (id > top) top = id } END { print top + 0 }' "$table")
 
 # Share the faults by unit size, largest remainders first
 shares=$(while read -r unit test files; do
