@@ -50,6 +50,8 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Timing repair
-# Hold is repaired with a margin, because the repair works at the slow corner and a flop that
-# drives a port directly ended 2 ps short at the fast corner after routing.
-export HOLD_SLACK_MARGIN ?= 20
+# bn_pm repairs hold with a margin, because its flops drive ports directly and one ended 2 ps
+# short at the fast corner after routing. Units with input to output paths keep no margin,
+# because the port budgets leave such a path exactly zero hold slack before routing.
+BN_HOLD_MARGIN_bn_pm = 20
+export HOLD_SLACK_MARGIN ?= $(or $(BN_HOLD_MARGIN_$(DESIGN_NAME)),0)
