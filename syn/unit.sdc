@@ -45,3 +45,9 @@ set_input_delay -clock clk -reference_pin $reference -max $input_max [all_inputs
 set_input_delay -clock clk -reference_pin $reference -min $input_min [all_inputs -no_clocks]
 set_output_delay -clock clk -reference_pin $reference -max $output_max $data_outputs
 set_output_delay -clock clk -reference_pin $reference -min $output_min $data_outputs
+
+# Leave the hold of port to port paths to the top
+# Such a path meets the neighbouring units' registers at both ends, and the two budgets leave
+# it exactly zero hold slack, so a unit alone would pad each one with buffers that the top
+# does not need. The top-level constraints time these paths whole.
+set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]
