@@ -23,14 +23,19 @@ for assignment in "$@"; do
 done
 params=${params%,}
 
-# Find the last stage of each reset synchronizer
+# Find the output net of the last stage of each reset synchronizer
 # The testbench watches the synchronized resets, and synthesis keeps no net of that name.
-# The flop stores the reset itself, so its inverted output is the reset's complement.
+# The flop has only an inverted output, so the reset is the complement of its net. The probe
+# is a plain wire, so the netlist can still be flattened.
 probes=""
 for side in a b; do
-  cell=$(grep -o "\\\\u_rst_sync_$side\\.chain_q\\[2\\][^ ]*" "$netlist" | head -1)
-  [ -n "$cell" ] || fail "no reset synchronizer of side $side in $netlist"
-  probes="$probes  wire ${side}_rst = ~$cell .QN;"$'\n'
+  net=$(cell="\\u_rst_sync_$side.chain_q[2]" awk '
+    index($0, ENVIRON["cell"]) && /\($/ { inside = 1; next }
+    inside && /\.QN\(/ { sub(/^ *\.QN\(/, ""); sub(/\),?$/, ""); print; exit }
+    inside && /\);/ { exit }
+  ' "$netlist")
+  [ -n "$net" ] || fail "no reset synchronizer of side $side in $netlist"
+  probes="$probes  wire ${side}_rst = ~$net;"$'\n'
 done
 
 # Check the other watched nets
