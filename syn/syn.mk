@@ -70,7 +70,7 @@ gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
   [ "$$1" = $(1) ] && echo $$2; shift 2; done)
 GL_TB_PARAMS = $(foreach name,$(GL_TB_NAMES),-G$(name)=$(call gl_value,$(name)))
 
-.PHONY: gl-netlist gl-cells gl-test gl-xcheck
+.PHONY: gl-netlist gl-cells gl-flat gl-test gl-xcheck
 
 # Check the netlist and cell models, and give the netlist the testbench's parameters
 gl-netlist:
@@ -98,15 +98,35 @@ gl-cells:
 	  opt_clean -purge; write_verilog -noattr $(GL_BUILD)/asap7_cells.v" > /dev/null \
 	  || { tail -20 $(GL_BUILD)/cells.log; echo "gl-cells: yosys failed"; exit 1; }
 
-# Run one top-level test on the netlist with Verilator
-gl-test: gl-netlist gl-cells
+# Flatten the netlist onto the cell functions, keeping the clock gates and macros
+# Verilator had not finished elaborating the 296,000 cell instances after 50 minutes. The
+# same logic as one module of gates builds in a fraction of that time. The nets that the
+# testbench watches are kept by name, and the parameters go back on the module line.
+GL_WATCHED = a_rst b_rst a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_in_a ba_quarantine_in_b
+
+gl-flat: gl-netlist gl-cells
+	@echo "gl-flat: yosys flattens the netlist, log in $(GL_BUILD)/flat.log"
+	@yosys -q -l $(GL_BUILD)/flat.log -p "read_verilog $(GL_BUILD)/asap7_cells.v; \
+	  read_verilog -sv -lib dv/gl/asap7_icg.v $(GL_MODELS); read_verilog $(GL_BUILD)/bn_top_netlist.v; \
+	  hierarchy -top bn_top; proc; flatten; hierarchy -top bn_top; \
+	  setattr -set keep 1 $(addprefix w:,$(GL_WATCHED)); opt_clean -purge; \
+	  write_verilog -noattr $(GL_BUILD)/bn_top_flat.v" > /dev/null \
+	  || { tail -20 $(GL_BUILD)/flat.log; echo "gl-flat: yosys failed"; exit 1; }
+	@header=$$(grep -o '^module bn_top #([^)]*)' $(GL_BUILD)/bn_top_netlist.v); \
+	  sed -i "s/^module bn_top(/$$header (/" $(GL_BUILD)/bn_top_flat.v
+	@for net in $(GL_WATCHED); do grep -Eq "^ *wire $$net;" $(GL_BUILD)/bn_top_flat.v \
+	  || { echo "gl-flat: net $$net lost in flattening"; exit 1; }; done
+	@grep -E '^ +[0-9]+ +(cells|.(and|or|not|dff|dffsr))$$' $(GL_BUILD)/flat.log | tail -6
+
+# Run one top-level test on the flattened netlist with Verilator
+gl-test: gl-flat
 	@rm -rf $(GL_BUILD)/test
 	@mkdir -p $(GL_BUILD)/test
 	@echo "gl-test: verilator build, log in $(GL_BUILD)/test/build.log"
 	@verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
 	  -O1 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
 	  --top-module bn_tb_top $(GL_TB_PARAMS) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv \
-	  $(GL_BUILD)/asap7_cells.v dv/gl/asap7_icg.v $(GL_MODELS) $(GL_BUILD)/bn_top_netlist.v \
+	  dv/gl/asap7_icg.v $(GL_MODELS) $(GL_BUILD)/bn_top_flat.v \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $(GL_BUILD)/test/build.log 2>&1 \
 	  || { tail -20 $(GL_BUILD)/test/build.log; echo "gl-test: build failed"; exit 1; }
 	@echo "gl-test: run $(GL_RUN)"
