@@ -114,7 +114,7 @@ gl-flat: gl-netlist gl-cells
 	  || { tail -20 $(GL_BUILD)/flat.log; echo "gl-flat: yosys failed"; exit 1; }
 	@header=$$(grep -o '^module bn_top #([^)]*)' $(GL_BUILD)/bn_top_netlist.v); \
 	  sed -i "s/^module bn_top(/$$header (/" $(GL_BUILD)/bn_top_flat.v
-	@for net in $(GL_WATCHED); do grep -Eq "^ *wire $$net;" $(GL_BUILD)/bn_top_flat.v \
+	@for net in $(GL_WATCHED); do grep -Eq "^ *(wire|reg) $$net;" $(GL_BUILD)/bn_top_flat.v \
 	  || { echo "gl-flat: net $$net lost in flattening"; exit 1; }; done
 	@grep -E '^ +[0-9]+ +(cells|.(and|or|not|dff|dffsr))$$' $(GL_BUILD)/flat.log | tail -6
 
