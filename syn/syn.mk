@@ -99,9 +99,9 @@ gl-cells:
 	  || { tail -20 $(GL_BUILD)/cells.log; echo "gl-cells: yosys failed"; exit 1; }
 
 # Flatten the netlist onto the cell functions, keeping the clock gates and macros
-# Verilator had not finished elaborating the 296,000 cell instances after 50 minutes. The
-# same logic as one module of gates builds in a fraction of that time. The nets that the
-# testbench watches are kept by name, and the parameters go back on the module line.
+# Verilator had not finished elaborating the 296,000 cell instances after 50 minutes, and it
+# reads the same logic as one module of gates in about 10. The nets that the testbench
+# watches are kept by name, and the parameters go back on the module line.
 GL_WATCHED = a_rst b_rst a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_in_a ba_quarantine_in_b
 
 gl-flat: gl-netlist gl-cells
@@ -119,12 +119,16 @@ gl-flat: gl-netlist gl-cells
 	@grep -E '^ +[0-9]+ +(cells|.(and|or|not|dff|dffsr))$$' $(GL_BUILD)/flat.log | tail -6
 
 # Run one top-level test on the flattened netlist with Verilator
+# The model is compiled at -O0. At -O1 the compiler had not finished the two 30 MB units
+# after 10 minutes, and at -O0 it builds in about 5 minutes and still simulates about
+# 1,000 cycles a second.
 gl-test: gl-flat
 	@rm -rf $(GL_BUILD)/test
 	@mkdir -p $(GL_BUILD)/test
 	@echo "gl-test: verilator build, log in $(GL_BUILD)/test/build.log"
 	@verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -O1 -MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
+	  -O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
 	  --top-module bn_tb_top $(GL_TB_PARAMS) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv \
 	  dv/gl/asap7_icg.v $(GL_MODELS) $(GL_BUILD)/bn_top_flat.v \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $(GL_BUILD)/test/build.log 2>&1 \
