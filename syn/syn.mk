@@ -109,7 +109,7 @@ gl-flat: gl-netlist gl-cells
 	@yosys -q -l $(GL_BUILD)/flat.log -p "read_verilog $(GL_BUILD)/asap7_cells.v; \
 	  read_verilog -sv -lib dv/gl/asap7_icg.v $(GL_MODELS); read_verilog $(GL_BUILD)/bn_top_netlist.v; \
 	  hierarchy -top bn_top; proc; flatten; hierarchy -top bn_top; \
-	  setattr -set keep 1 $(addprefix w:,$(GL_WATCHED)); opt_clean -purge; \
+	  setattr -set keep 1 $(addprefix w:,$(GL_WATCHED)); opt_clean -purge; stat; \
 	  write_verilog -noattr $(GL_BUILD)/bn_top_flat.v" > /dev/null \
 	  || { tail -20 $(GL_BUILD)/flat.log; echo "gl-flat: yosys failed"; exit 1; }
 	@header=$$(grep -o '^module bn_top #([^)]*)' $(GL_BUILD)/bn_top_netlist.v); \
