@@ -121,7 +121,7 @@ gl-flat: gl-netlist gl-cells
 # Run one top-level test on the flattened netlist with Verilator
 # The model is compiled at -O0. At -O1 the compiler had not finished the two 30 MB units
 # after 10 minutes, and at -O0 it builds in about 5 minutes and still simulates about
-# 1,000 cycles a second.
+# 400 cycles a second under traffic, so the posted test takes 10 seconds.
 gl-test: gl-flat
 	@rm -rf $(GL_BUILD)/test
 	@mkdir -p $(GL_BUILD)/test
