@@ -101,7 +101,9 @@ gl-cells:
 # Flatten the netlist onto the cell functions, keeping the clock gates and macros
 # Verilator had not finished elaborating the 296,000 cell instances after 50 minutes, and it
 # reads the same logic as one module of gates in about 10. The nets that the testbench
-# watches are kept by name, and the parameters go back on the module line.
+# watches are kept by name, and the parameters go back on the module line. Yosys warns of a
+# complex asynchronous reset in the set-reset flop of the reset synchronizers, and it keeps
+# the Liberty priority of set over reset.
 GL_WATCHED = a_rst b_rst a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_in_a ba_quarantine_in_b
 
 gl-flat: gl-netlist gl-cells
