@@ -93,12 +93,18 @@ credit_tight        Single-beat TLPs back to back against a few header credits
 cpl_glitch          Link down for a few cycles in the middle of a completion
 cpl_glitch_short    Link down for one cycle in the middle of a completion
 gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
+rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
+cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
-first-cycle reset tests. A test listed in ``dv/tests/known_issues.txt`` still
+first-cycle reset tests. A fifth build, min, sets every queue depth to the
+smallest the specification allows and runs the sweep and the link-down and
+flush tests, so its a_drain_bound assertion checks the local containment
+bound at those depths. It runs with ``make DV_CONFIGS=min test-top``, outside
+CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
 
 Random test
@@ -135,7 +141,9 @@ bn_npt unit tests
 ``make test-npt`` builds ``dv/unit/npt/tb_npt.sv`` with 8, 64 and 128 tags
 and with a 128-bit data bus at 8 tags, and runs every test of
 ``dv/unit/npt/npt_tests.svh`` in each build. The bound bn_npt assertions are on
-throughout.
+throughout, and so is the bn_npt property checker of ``dv/chk``. It counts
+timer ticks only while a tag waits for its completions or is quarantined, and
+bounds the flush, delivery and release steps in between in cycles.
 
 ==================== ===========================================================================
 Test                 Checks
@@ -156,6 +164,7 @@ reset_owed           Reset with completions still owed
 random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
 chaos                Random reads, completions, link drops, requester departures and resets
+refuse_during_flush  A full non-posted queue of reads refused during a link-down flush with the output stalled, and every owed completion delivered within the delivery bound
 ==================== ===========================================================================
 
 Formal proofs
@@ -240,13 +249,16 @@ Coverage
 Every top-level build and every bn_npt unit build carries Verilator's line,
 branch and user coverage and the cover points below, so ``make coverage``
 reads the data files that ``test-top`` and ``test-npt`` leave and runs only
-what is missing or out of date. It merges them with ``verilator_coverage`` and
-takes the line, branch and user totals from ``verilator_coverage --report
-summary``. Verilator keeps a separate point for each parameter set of a module
+what is missing or out of date. ``dv/coverage/report.sh`` merges them with
+``verilator_coverage`` and takes the line, branch and user totals from its
+summary. It then annotates the cover points alone (``--filter-type user``)
+and reads the mark on each cover point's line of ``bn_cov.sv``. Verilator keeps a separate point for each parameter set of a module
 and for each testbench, so bn_npt, for example, is counted once under its
 unit testbench and once per top-level build. The target fails when a data file
 is missing, the summary cannot be read, the line or branch total is under 90%,
-or a cover point of the table below was never hit.
+a cover point of the table below was hit in no build, an exclusion has no
+reason, a line range no longer starts with its match text, or a file pattern
+matches nothing.
 
 Exclusions
 ----------
@@ -324,6 +336,25 @@ User       97.3% (71 of 73)        every cover point of the table hit
 The two unhit user points are copies of c_cbuf_full, one in a top-level
 parameter set and one in a bn_npt unit build. The point is hit in the other
 builds, which is what the cover point check counts.
+
+Gate-level runs
+===============
+
+Two checks run outside CI on the synthesized netlist of the reduced top, whose
+sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
+``make synth`` run of those sizes.
+
+``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
+models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
+cycles from an unknown state and then released, and the 12 control outputs of
+each side are sampled before every rising edge for 400 cycles. The check
+passes when no sample is unknown.
+
+``make gl-test`` writes plain cell models from the Liberty functions and
+flattens the netlist onto them with Yosys. The clock gates and memory macros
+stay as instances. It then runs one top-level test (GL_RUN, posted by default)
+in Verilator against the same reference model as the RTL runs. The build
+takes about 12 minutes and 4 GB, most of it in flattening and Verilator.
 
 Mutants
 =======
