@@ -15,13 +15,16 @@ foreach name {clk_ing clk_egr} {
   }
 }
 
-# Port budgets, as in the top-level constraints
+# Port budgets
 # The unit's ports are timed as if they met registers of the neighbouring units, so each
-# side of a connection gets a quarter of the period.
+# side of a connection gets a quarter of the period for setup. For hold, a port is owed the
+# clock-to-output time of a neighbouring register (1% of the period) and owes the same,
+# which a register driving a port meets without padding. The top-level budgets of 5% are
+# for the controllers' ports and would pad every registered unit output with buffers.
 set input_max [expr {0.25 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min [expr {0.01 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
-set output_min [expr {-0.05 * $clk_period}]
+set output_min [expr {-0.01 * $clk_period}]
 
 # Gated clock outputs (bn_pm's clk_ing and clk_egr) are clocks of the neighbouring units,
 # not data, so they take no output delay.
