@@ -13,11 +13,11 @@ create_clock -name rd_clk_egr -period $clk_period [get_ports rd_clk_egr]
 set wr_clocks [get_clocks {wr_clk wr_clk_ing wr_clk_egr}]
 set rd_clocks [get_clocks {rd_clk rd_clk_egr}]
 
-# Port budgets, as in the top-level constraints
+# Port budgets, as for a one-clock unit laid out alone
 set input_max [expr {0.25 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min [expr {0.01 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
-set output_min [expr {-0.05 * $clk_period}]
+set output_min [expr {-0.01 * $clk_period}]
 
 # Sort the ports into the two halves
 # Interface ports are flattened into names such as ing.valid, so the interface name is the
