@@ -380,7 +380,10 @@ class bn_ctrl_model #(
           if (vif.tx_eop) begin
             tx_in_tlp = 1'b0;
             tx_last_cycle = cycle;
-            if (cls == CLS_P) tx_p_taken++;
+            if (cls == CLS_P) begin
+              tx_p_taken++;
+              tx_cur.p_index = tx_p_taken;
+            end
             if (hdr_has_data(tx_cur.hdr) && tx_cur.payload_dw() != tx_cur.len_dw())
               violation($sformatf(
                         "payload of %0d dwords: %s", tx_cur.payload_dw(), tx_cur.describe()));

@@ -59,6 +59,7 @@ class bn_pred;
   bit optional;
   bit lost;
   bit orphan;
+  int unsigned taken_index;
 
   function new();
     route = ROUTE_DROP;
@@ -82,6 +83,7 @@ class bn_pred;
     optional = 1'b0;
     lost = 1'b0;
     orphan = 1'b0;
+    taken_index = 0;
   endfunction
 endclass
 

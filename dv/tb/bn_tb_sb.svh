@@ -173,6 +173,7 @@ class bn_scoreboard;
         if (pred.p_snapshot + 1 > delivered_p[pred.ingress])
           delivered_p[pred.ingress] = pred.p_snapshot + 1;
         pred.t_out = got.t_leave;
+        pred.taken_index = got.p_index;
         checked[y][CLS_P]++;
         pred.latency = (got.t_leave - pred.request.t_enter) / period_ns[y]
             - real'(got.enter_stall - pred.request.enter_stall);
@@ -351,6 +352,25 @@ class bn_scoreboard;
       foreach (exp_cpl[s][key]) count += exp_cpl[s][key].size();
     end
     return count;
+  endfunction
+
+  // Take back every expectation of a TLP that its controller withdrew before it was taken
+  function void withdraw(bn_pred pred);
+    int unsigned keys[$];
+    for (int s = 0; s < 2; s++) begin
+      for (int i = exp_p[s].size() - 1; i >= 0; i--) if (exp_p[s][i] == pred) exp_p[s].delete(i);
+      for (int i = exp_np[s].size() - 1; i >= 0; i--) if (exp_np[s][i] == pred) exp_np[s].delete(i);
+      for (int i = exp_err[s].size() - 1; i >= 0; i--)
+      if (exp_err[s][i] == pred) exp_err[s].delete(i);
+      keys.delete();
+      foreach (exp_cpl[s][key]) keys.push_back(key);
+      foreach (keys[k]) begin
+        for (int i = exp_cpl[s][keys[k]].size() - 1; i >= 0; i--)
+        if (exp_cpl[s][keys[k]][i] == pred) exp_cpl[s][keys[k]].delete(i);
+        if (exp_cpl[s][keys[k]].size() == 0) exp_cpl[s].delete(keys[k]);
+      end
+    end
+    if (pred.err_valid && pred.err_kind_known) err_events[pred.ingress][int'(pred.err_kind)]--;
   endfunction
 
   // Forget what a reset lost

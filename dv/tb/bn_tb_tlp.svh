@@ -10,6 +10,7 @@ class bn_tlp;
   realtime t_release;
   int unsigned enter_cycle;
   int unsigned enter_stall;
+  int unsigned p_index;
 
   static int unsigned next_serial = 0;
 
@@ -17,6 +18,7 @@ class bn_tlp;
     hdr = '0;
     bar = BAR_NONE;
     t_release = 0;
+    p_index = 0;
     serial = next_serial;
     next_serial++;
   endfunction

@@ -9,6 +9,15 @@
   localparam int unsigned RND_FWD = 0;
   localparam int unsigned RND_UNEXP = 1;
 
+  // Events that meet TLPs at the receive ports
+  localparam int unsigned RND_DOWN = 0;
+  localparam int unsigned RND_UP = 1;
+  localparam int unsigned RND_RESET = 2;
+
+  // Cycles before an event in which a TLP taken may still be classified after it, which
+  // covers the receive pipeline and the synchronizer of the other side's state
+  localparam int unsigned RND_RACE = 8;
+
   typedef struct {
     realtime due;
     bn_tlp tlp;
@@ -21,6 +30,7 @@
   bit rnd_stop;
   bit rnd_trace;
   bit rnd_hold[2];
+  bit rnd_parked[2];
   bit rnd_cpl_hold[2];
   bit rnd_link_lost[2];
   bit rnd_events_on;
@@ -28,6 +38,11 @@
   int unsigned rnd_events_done[string];
   int unsigned rnd_slack[2][8];
   bn_pred rnd_watch_p[2][$];
+  bn_pred rnd_watch_racy[2][$];
+  bn_pred rnd_recent[2][$];
+  bn_pred rnd_raced[$];
+  bn_pred rnd_raced_alt[$];
+  int unsigned rnd_event_cycle[2];
   int unsigned rnd_cut_base[2];
   bn_pred rnd_pair_fwd[$];
   bn_pred rnd_pair_drop[$];
@@ -43,13 +58,15 @@
   bn_value_hist rnd_spad[2][NUM_SPADS];
   bn_value_hist rnd_msg[2][NUM_MSGS];
 
-  // MSI-X events per side and vector: possible ones, certain ones, and the last certain one
+  // MSI-X events per side and vector: a count of possible ones, and each certain one with its
+  // cycle, its cause and the forwarded writes toward that side that were expected before it
   int unsigned rnd_possible[2][int unsigned];
-  int unsigned rnd_certain[2][int unsigned];
-  int unsigned rnd_certain_cycle[2][int unsigned];
-  int unsigned rnd_certain_need[2][int unsigned];
-  bit rnd_order_exact;
-  int unsigned rnd_p_base[2];
+  int unsigned rnd_certain_cycle[2][int unsigned][$];
+  bn_pred rnd_certain_cause[2][int unsigned][$];
+  int unsigned rnd_certain_first[2][int unsigned][$];
+  int unsigned rnd_certain_count[2][int unsigned][$];
+  bn_pred rnd_before[2][$];
+  int unsigned rnd_err_certain[2];
   int unsigned rnd_msix_base[2];
   int unsigned rnd_err_base[2][8];
   int unsigned rnd_lost_reports[2];
@@ -154,6 +171,7 @@
     pred = env.send(x, tlp);
     if (rnd_trace) say($sformatf("send %s at side %0d: %s", what, x, tlp.describe()));
     rnd_note(x, what);
+    rnd_track(x, pred);
     if (pred.err_valid) rnd_note(x, $sformatf("%s refused", what));
     if (tlp.cls() == CLS_NP && pred.out != null)
       rnd_busy[x][rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr))] = pred.route == ROUTE_FWD ?
@@ -184,19 +202,59 @@
     return rnd_reg_write(x, offset, data);
   endfunction
 
-  // Record an MSI-X event at side y that will or may happen
-  function void rnd_event(int y, logic [MSIX_VEC_W-1:0] vector, bit certain, int unsigned need);
+  // Keep the last predictions handed to a controller, for the events that meet them
+  function void rnd_track(int x, bn_pred pred);
+    rnd_recent[x].push_back(pred);
+    if (rnd_recent[x].size() > 32) void'(rnd_recent[x].pop_front());
+  endfunction
+
+  function void rnd_maybe(int y, int unsigned vector, int unsigned count = 1);
+    rnd_possible[y][vector] = (rnd_possible[y].exists(vector) ? rnd_possible[y][vector] : 0) + count;
+  endfunction
+
+  // Record an MSI-X event at side y that will or may happen. A certain event caused by a
+  // peer write keeps the forwarded writes toward y expected before it, which its request
+  // must follow once they are taken.
+  function void rnd_event(int y, logic [MSIX_VEC_W-1:0] vector, bit certain, bn_pred cause);
     int unsigned v;
     v = int'(vector);
     if (!certain) begin
-      if (rnd_possible[y].exists(v)) rnd_possible[y][v]++;
-      else rnd_possible[y][v] = 1;
+      rnd_maybe(y, v);
       return;
     end
-    if (rnd_certain[y].exists(v)) rnd_certain[y][v]++;
-    else rnd_certain[y][v] = 1;
-    rnd_certain_cycle[y][v] = env.ctrl[y].cycle;
-    rnd_certain_need[y][v]  = need;
+    rnd_certain_cycle[y][v].push_back(env.ctrl[y].cycle);
+    rnd_certain_cause[y][v].push_back(cause);
+    rnd_certain_first[y][v].push_back(rnd_before[y].size());
+    rnd_certain_count[y][v].push_back(cause == null ? 0 : env.sb.exp_p[y].size());
+    if (cause != null) foreach (env.sb.exp_p[y][i]) rnd_before[y].push_back(env.sb.exp_p[y][i]);
+  endfunction
+
+  // An event caused by a TLP that an event may have dropped becomes possible only
+  function void rnd_uncertain(int y, bn_pred cause);
+    int unsigned vectors[$];
+    foreach (rnd_certain_cause[y][v]) vectors.push_back(v);
+    foreach (vectors[k]) begin
+      for (int i = rnd_certain_cause[y][vectors[k]].size() - 1; i >= 0; i--) begin
+        if (rnd_certain_cause[y][vectors[k]][i] != cause) continue;
+        rnd_certain_cycle[y][vectors[k]].delete(i);
+        rnd_certain_cause[y][vectors[k]].delete(i);
+        rnd_certain_first[y][vectors[k]].delete(i);
+        rnd_certain_count[y][vectors[k]].delete(i);
+        rnd_maybe(y, vectors[k]);
+      end
+    end
+  endfunction
+
+  // Every certain event of side y but the link and error vectors becomes possible only
+  function void rnd_all_uncertain(int y);
+    foreach (rnd_certain_cycle[y][v]) begin
+      if (v == int'(RND_ERR_VEC) || v == 33) continue;
+      rnd_maybe(y, v, rnd_certain_cycle[y][v].size());
+      rnd_certain_cycle[y][v].delete();
+      rnd_certain_cause[y][v].delete();
+      rnd_certain_first[y][v].delete();
+      rnd_certain_count[y][v].delete();
+    end
   endfunction
 
   function void rnd_data_write(int x);
@@ -313,7 +371,7 @@
 
   function void rnd_unmask_events(int x, logic [31:0] cleared);
     for (int i = 16; i < NUM_DOORBELLS; i++)
-    if (cleared[i]) rnd_event(x, 11'(env.model.side[x].vec_map[i]), 1'b0, 0);
+    if (cleared[i]) rnd_event(x, 11'(env.model.side[x].vec_map[i]), 1'b0, null);
   endfunction
 
   // Doorbells, scratchpads and messages of the other side
@@ -331,12 +389,7 @@
         pred = rnd_reg_write1(x, REG_PEER_DB_SET, bits);
         for (int i = 0; i < NUM_DOORBELLS; i++)
         if (bits[i] && pred.route == ROUTE_INT)
-          rnd_event(
-              y,
-              11'(env.model.side[y].vec_map[i]),
-              i < 16,
-              env.model.p_count[x] + rnd_p_base[y]
-          );
+          rnd_event(y, 11'(env.model.side[y].vec_map[i]), i < 16, pred);
       end
       3, 4: begin
         index = 4 + $urandom_range(3);
@@ -350,7 +403,7 @@
         pred = rnd_reg_write1(x, REG_PEER_MSG + 13'(4 * index), value);
         if (pred.route == ROUTE_INT) begin
           rnd_msg[y][index].push(value);
-          rnd_event(y, VEC_MSG, 1'b1, env.model.p_count[x] + rnd_p_base[y]);
+          rnd_event(y, VEC_MSG, 1'b1, pred);
         end
       end
       6, 7, 8: begin
@@ -465,7 +518,9 @@
   task rnd_driver(int x);
     int unsigned pick;
     while (rnd_on) begin
+      rnd_parked[x] = 1'b1;
       while (rnd_hold[x] || env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      rnd_parked[x] = 1'b0;
       if (!rnd_on) break;
       pick = $urandom_range(99);
       if (pick >= 70 && rnd_errors) rnd_wait_np(x);
@@ -476,6 +531,7 @@
       else rnd_bad(x);
       if (rnd_gap_max[x] > 0) cycles($urandom_range(rnd_gap_max[x]), x);
     end
+    rnd_parked[x] = 1'b1;
     rnd_drivers--;
   endtask
 
@@ -687,6 +743,7 @@
       pred.err_kind = ERR_UNEXP_CPL;
       env.sb.add(pred);
       env.ctrl[s].send(item.tlp);
+      rnd_track(s, pred);
       return;
     end
     if (!env.model.read_by_tag[s].exists(item.bridge_tag)
@@ -695,7 +752,7 @@
       return;
     end
     if (rnd_trace) say($sformatf("emit at side %0d tag %0d: %s", s, item.bridge_tag, item.tlp.describe()));
-    void'(env.send(s, item.tlp));
+    rnd_track(s, env.send(s, item.tlp));
     if (item.retire || cpl_status(item.tlp.hdr) != CPL_SC) begin
       env.model.read_by_tag[s].delete(item.bridge_tag);
       env.model.orphaned[s].delete(item.bridge_tag);
@@ -718,35 +775,259 @@
     end
   endtask
 
-  // Hold both drivers and completers until the receive ports are idle
-  // Requests waiting for tags held by timed-out reads can take 16 ticks
-  task rnd_quiesce(output bit idle);
-    int unsigned waited;
-    rnd_hold = '{1, 1};
-    waited = 0;
-    while (!(env.ctrl[0].rx_queue.size() == 0 || rnd_only_cpls(0))
-           || !(env.ctrl[1].rx_queue.size() == 0 || rnd_only_cpls(1))) begin
-      cycles(1);
-      if (++waited > 24 * RND_TICK) break;
-    end
-    rnd_cpl_hold = '{1, 1};
-    waited = 0;
-    while (!env.ctrl[0].rx_idle() || !env.ctrl[1].rx_idle()) begin
-      cycles(1);
-      if (++waited > 8 * RND_TICK) break;
-    end
-    idle = env.ctrl[0].rx_idle() && env.ctrl[1].rx_idle();
-    if (!idle) say("receive ports still busy, event skipped");
-  endtask
-
   function bit rnd_only_cpls(int s);
     foreach (env.ctrl[s].rx_queue[i]) if (env.ctrl[s].rx_queue[i].cls() != CLS_CPL) return 1'b0;
     return 1'b1;
   endfunction
 
+  // A request presented and not yet taken, which may wait for tags that completions free
+  function bit rnd_np_waiting(int s);
+    return env.ctrl[s].rx_presenting && env.ctrl[s].rx_beat == 0
+        && env.ctrl[s].rx_cur.cls() == CLS_NP;
+  endfunction
+
+  function string rnd_port_state(int s);
+    return $sformatf("side %0d: %0d queued, %s, readies P NP Cpl %0b%0b%0b", s,
+                     env.ctrl[s].rx_queue.size(), env.ctrl[s].rx_presenting ? $sformatf(
+                     "beat %0d of %s", env.ctrl[s].rx_beat, env.ctrl[s].rx_cur.describe()) :
+                     "nothing presented", env.ctrl[s].vif.rx_p_ready, env.ctrl[s].vif.rx_np_ready,
+                     env.ctrl[s].vif.rx_cpl_ready);
+  endfunction
+
+  // Stop new traffic until each controller holds no TLP but the one it presents, so that
+  // every TLP an event meets is known. The completers pause only for the last few hundred
+  // cycles and never while a request waits at a port, because that request can need the
+  // tags their completions free, and held completions would time out.
+  task rnd_approach(output bit ready);
+    int unsigned waited;
+    rnd_hold = '{1, 1};
+    ready = 1'b0;
+    for (int attempt = 0; attempt < 8 && !ready; attempt++) begin
+      rnd_cpl_hold = '{0, 0};
+      waited = 0;
+      while (!(rnd_parked[0] && rnd_parked[1] && rnd_only_cpls(0) && rnd_only_cpls(1)
+               && !rnd_np_waiting(0) && !rnd_np_waiting(1)) && waited < 24 * RND_TICK) begin
+        cycles(1);
+        waited++;
+      end
+      rnd_cpl_hold = '{1, 1};
+      waited = 0;
+      while ((env.ctrl[0].rx_queue.size() > 0 || env.ctrl[1].rx_queue.size() > 0) && waited < 256)
+      begin
+        cycles(1);
+        waited++;
+      end
+      ready = env.ctrl[0].rx_queue.size() == 0 && env.ctrl[1].rx_queue.size() == 0
+          && !rnd_np_waiting(0) && !rnd_np_waiting(1);
+    end
+    if (!ready) begin
+      rnd_cpl_hold = '{0, 0};
+      say($sformatf("receive queues still busy, event skipped, %s, %s", rnd_port_state(0),
+                    rnd_port_state(1)));
+    end
+  endtask
+
   function void rnd_resume();
     rnd_hold = '{0, 0};
     rnd_cpl_hold = '{0, 0};
+  endfunction
+
+  // Hand side x a TLP for the event to meet: a long write, a read or a peer register access
+  // toward the other side, or the next completion planned at x
+  task rnd_inject(int x, bit reads, bit cpls);
+    bn_tlp tlp;
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (cpls && pick < 25 && rnd_cpls[x].size() > 0 && rnd_cpls[x][0].kind == RND_FWD) begin
+      rnd_emit(x, rnd_cpls[x].pop_front());
+      rnd_note(x, "completion met by an event");
+    end else if (reads && pick < 45) begin
+      tlp = rnd_request(x, 1'b0, rnd_read_size(), 1'b0);
+      void'(rnd_send(x, tlp, "read met by an event"));
+    end else if (pick < 60) begin
+      rnd_peer(x);
+      rnd_note(x, "peer access met by an event");
+    end else begin
+      tlp = rnd_request(x, 1'b1, $urandom_range(257, 512), 1'b0);
+      if ($urandom_range(9) == 0) tlp.set_ep(1'b1);
+      void'(rnd_send(x, tlp, "write met by an event"));
+    end
+  endtask
+
+  // Wait until both sides present their TLPs, then fire within the beats left of the
+  // shorter one, so that the event meets a first beat or the middle of a TLP on both ports
+  task rnd_meet(int v);
+    int unsigned waited;
+    int unsigned left;
+    waited = 0;
+    while (waited < 64 && (!env.ctrl[0].rx_presenting && env.ctrl[0].rx_queue.size() > 0
+                           || !env.ctrl[1].rx_presenting && env.ctrl[1].rx_queue.size() > 0)) begin
+      cycles(1, v);
+      waited++;
+    end
+    left = 0;
+    for (int s = 0; s < 2; s++) begin
+      if (env.ctrl[s].rx_presenting && (left == 0
+          || env.ctrl[s].rx_cur.beats(DATA_W) - env.ctrl[s].rx_beat < left))
+        left = env.ctrl[s].rx_cur.beats(DATA_W) - env.ctrl[s].rx_beat;
+    end
+    if (left > 0) cycles($urandom_range(left - 1), v);
+  endtask
+
+  function bn_pred rnd_pred_of(int x, bn_tlp tlp);
+    foreach (rnd_recent[x][i]) if (rnd_recent[x][i].request == tlp) return rnd_recent[x][i];
+    return null;
+  endfunction
+
+  // A TLP that x's controller gives up before its first beat is taken has no outcome
+  function void rnd_withdraw(int x, bn_tlp tlp);
+    bn_pred pred;
+    pred = rnd_pred_of(x, tlp);
+    if (rnd_trace) say($sformatf("side %0d withdraws %s", x, tlp.describe()));
+    rnd_note(x, "TLP given up at an event");
+    if (pred == null) return;
+    env.sb.withdraw(pred);
+    if (tlp.cls() == CLS_NP) rnd_busy[x].delete(rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr)));
+    rnd_uncertain(1 - x, pred);
+  endfunction
+
+  static function bit rnd_to_peer(bn_tlp tlp);
+    if (tlp.is_cpl()) return 1'b0;
+    if (tlp.bar == BAR_2 || tlp.bar == BAR_4) return 1'b1;
+    return tlp.bar == BAR_0 && (tlp.addr() & 64'h1fff) >= 64'(REG_PEER_BASE);
+  endfunction
+
+  static function bit rnd_observable(bn_pred pred);
+    return pred.out != null || pred.err_valid;
+  endfunction
+
+  // Outcome of a TLP of side x in the state the model now has, leaving the model as it was
+  function bn_pred rnd_repredict(int x, bn_tlp tlp);
+    bn_pred pred;
+    int y;
+    int unsigned count;
+    int unsigned last_of_rid[int unsigned];
+    logic [31:0] spad[NUM_SPADS];
+    logic [31:0] msg_in[NUM_MSGS];
+    logic [31:0] msg_status;
+    logic [31:0] db_status;
+    y = 1 - x;
+    count = env.model.p_count[x];
+    last_of_rid = env.model.p_last_of_rid[x];
+    spad = env.model.side[y].spad;
+    msg_in = env.model.side[y].msg_in;
+    msg_status = env.model.side[y].msg_status;
+    db_status = env.model.side[y].db_status;
+    env.model.side[0].quarantine = env.ctrl[0].vif.quarantine;
+    env.model.side[1].quarantine = env.ctrl[1].vif.quarantine;
+    pred = env.model.predict(x, tlp);
+    env.model.p_count[x] = count;
+    env.model.p_last_of_rid[x] = last_of_rid;
+    env.model.side[y].spad = spad;
+    env.model.side[y].msg_in = msg_in;
+    env.model.side[y].msg_status = msg_status;
+    env.model.side[y].db_status = db_status;
+    return pred;
+  endfunction
+
+  // A peer register write may or may not have reached side y
+  function void rnd_loosen(int y, bn_tlp tlp, bit delivered);
+    int unsigned offset;
+    int unsigned index;
+    offset = int'(tlp.addr() & 64'h1fff);
+    if (offset >= int'(REG_PEER_SPAD) && offset < int'(REG_PEER_SPAD) + 32) begin
+      index = (offset - int'(REG_PEER_SPAD)) / 4;
+      if (delivered) rnd_spad[y][index].push(bn_ref_model::payload_dword(tlp, 0));
+      rnd_spad[y][index].loose = 1'b1;
+    end else if (offset >= int'(REG_PEER_MSG) && offset < int'(REG_PEER_MSG) + 16) begin
+      index = (offset - int'(REG_PEER_MSG)) / 4;
+      if (delivered) begin
+        rnd_msg[y][index].push(bn_ref_model::payload_dword(tlp, 0));
+        rnd_event(y, VEC_MSG, 1'b0, null);
+      end
+      rnd_msg[y][index].loose = 1'b1;
+    end else if (offset == int'(REG_PEER_DB_SET) && delivered) begin
+      for (int i = 0; i < NUM_DOORBELLS; i++)
+      if (bn_ref_model::payload_dword(tlp, 0) >> i & 1)
+        rnd_event(y, 11'(env.model.side[y].vec_map[i]), 1'b0, null);
+    end
+  endfunction
+
+  // Accept both outcomes of a TLP of side x that an event toward side v met: the one
+  // predicted before the event and the one the event would give. Each of them adds its
+  // error to the slack of the counters. Where both outcomes can be seen and the
+  // specification allows only one of them, the pair is checked at the end.
+  function void rnd_race_peer(int x, bn_pred pred, int unsigned kind);
+    bn_pred alt;
+    int v;
+    bit delivered_before;
+    v = 1 - x;
+    if (!rnd_to_peer(pred.request)) return;
+    alt = rnd_repredict(x, pred.request);
+    if (alt.route == pred.route && alt.err_valid == pred.err_valid
+        && (!alt.err_valid || alt.err_kind == pred.err_kind))
+      return;
+    if (rnd_trace)
+      say($sformatf("event meets %s at side %0d: route %0d or %0d", pred.request.describe(), x,
+                    pred.route, alt.route));
+    pred.optional = 1'b1;
+    if (pred.err_valid && pred.err_kind_known) rnd_slack[x][int'(pred.err_kind)]++;
+    alt.optional = 1'b1;
+    env.sb.add(alt);
+    rnd_raced.push_back(pred);
+    rnd_raced_alt.push_back(alt);
+    if (alt.err_valid && alt.err_kind_known) rnd_slack[x][int'(alt.err_kind)]++;
+    rnd_note(x, "TLP with two outcomes at an event");
+
+    // A write to the peer region reached the registers in one of the outcomes only
+    delivered_before = pred.route == ROUTE_INT;
+    if (pred.request.cls() == CLS_P && (delivered_before || alt.route == ROUTE_INT)) begin
+      rnd_loosen(v, pred.request, alt.route == ROUTE_INT);
+      if (delivered_before) rnd_uncertain(v, pred);
+    end
+
+    // A write lost at the egress of a down link is counted there, a refused one here
+    if (kind == RND_DOWN && pred.route == ROUTE_FWD && pred.request.cls() == CLS_P)
+      rnd_watch_racy[v].push_back(pred);
+
+    // Forwarded or refused, never both and never neither, where both can be seen. A
+    // forwarded request toward a down link or into a reset can be lost, so only the
+    // return of the link and reads of the peer registers are paired.
+    if (rnd_observable(pred) && rnd_observable(alt)
+        && (kind == RND_UP || kind == RND_DOWN && pred.route == ROUTE_INT)) begin
+      rnd_pair_fwd.push_back(kind == RND_UP ? alt : pred);
+      rnd_pair_drop.push_back(kind == RND_UP ? pred : alt);
+    end
+  endfunction
+
+  // A completion taken at v as its link goes down may meet its tag already flushed
+  function void rnd_race_own(int v, bn_pred pred, int unsigned kind);
+    bn_pred late;
+    if (kind != RND_DOWN || !pred.request.is_cpl() || pred.route != ROUTE_FWD) return;
+    late = new();
+    late.ingress = v;
+    late.request = pred.request;
+    late.route = ROUTE_DROP;
+    late.err_valid = 1'b1;
+    late.err_kind = ERR_UNEXP_CPL;
+    late.optional = 1'b1;
+    env.sb.add(late);
+    rnd_slack[v][int'(ERR_UNEXP_CPL)]++;
+    rnd_note(v, "completion with two outcomes at an event");
+  endfunction
+
+  // Outcomes left open for the TLPs of side x that were not yet taken or taken just before
+  // an event of side v
+  function void rnd_race(int x, int v, int unsigned kind);
+    if (rnd_event_cycle[x] == 0) rnd_event_cycle[x] = env.ctrl[x].cycle;
+    foreach (rnd_recent[x][i]) begin
+      if (rnd_recent[x][i].request.t_enter != 0
+          && rnd_recent[x][i].request.enter_cycle + RND_RACE < env.ctrl[x].cycle)
+        continue;
+      if (x == v) rnd_race_own(x, rnd_recent[x][i], kind);
+      else rnd_race_peer(x, rnd_recent[x][i], kind);
+    end
+    rnd_recent[x].delete();
   endfunction
 
   // Reads of side o through side v, whose completions may now end unsuccessfully
@@ -798,21 +1079,33 @@
   endfunction
 
   function void rnd_link_event(int s, bit certain);
-    rnd_event(s, 11'd33, certain, 0);
+    rnd_event(s, 11'd33, certain, null);
   endfunction
 
-  // Link of side v down in mid-traffic, then back
+  // Link of side v down with TLPs at both receive ports, then back with TLPs toward it.
+  // The controller of the down link finishes the TLP whose first beat was taken, gives up
+  // a first beat not yet taken and starts no TLP until the link is back.
   task rnd_link_down(int v);
-    bit idle;
+    bit ready;
     int o;
     o = 1 - v;
     say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
-    rnd_quiesce(idle);
-    if (!idle) begin
+    rnd_approach(ready);
+    if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
+    rnd_inject(o, 1'b1, 1'b1);
+    rnd_inject(v, 1'b1, 1'b1);
+    rnd_meet(v);
+    if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
+      rnd_withdraw(v, env.ctrl[v].rx_cur);
+      env.ctrl[v].abort_rx();
+    end
+    if (rnd_trace) say($sformatf("link down meets %s, %s", rnd_port_state(0), rnd_port_state(1)));
+    env.model.side[v].link = LINK_DOWN;
+    env.ctrl[v].set_link(LINK_DOWN);
     rnd_link_lost[v] = 1'b1;
     env.model.read_by_tag[v].delete();
     env.model.orphaned[v].delete();
@@ -822,23 +1115,35 @@
     rnd_drop_timeouts(v);
     rnd_forgive(v, 1'b1);
     rnd_orphan(v);
+    rnd_race(o, v, RND_DOWN);
+    rnd_race(v, v, RND_DOWN);
     env.sb.delivered_p[o] = env.model.p_count[o];
-    rnd_order_exact = 1'b0;
-    env.model.side[v].link = LINK_DOWN;
-    env.ctrl[v].set_link(LINK_DOWN);
     rnd_link_event(o, 1'b1);
+    rnd_cpl_hold = '{0, 0};
 
     // Let the other side run against the down link
     cycles(80, o);
     rnd_hold[o] = 1'b0;
-    rnd_cpl_hold[o] = 1'b0;
     cycles($urandom_range(300, 1500), v);
-    rnd_quiesce(idle);
+
+    // Bring the link back while the other side sends toward it
+    rnd_hold[v] = 1'b1;
+    rnd_approach(ready);
+    if (ready) begin
+      rnd_inject(o, 1'b1, 1'b1);
+      rnd_meet(o);
+    end
+    if (!ready) rnd_note(v, "event skipped");
+    if (rnd_trace) say($sformatf("link up meets %s", rnd_port_state(o)));
     env.model.side[v].link = LINK_L0;
     env.ctrl[v].set_link(LINK_L0);
     rnd_link_lost[v] = 1'b0;
+    rnd_race(o, v, RND_UP);
+    rnd_race(v, v, RND_UP);
     rnd_link_event(o, 1'b1);
-    cycles(100, o);
+    rnd_hold[v] = 1'b0;
+    rnd_cpl_hold = '{0, 0};
+    cycles(80, o);
     rnd_resume();
     rnd_note(v, "link down");
   endtask
@@ -884,23 +1189,29 @@
     for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
   endtask
 
-  // Reset of side v alone in mid-traffic, with accesses waiting as it ends
+  // Reset of side v alone with TLPs at both receive ports, and accesses waiting as it ends.
+  // The controller of v gives up the TLP it presents, which is then lost whole.
   task rnd_reset(int v);
     int o;
     bn_tlp tlp;
+    bn_tlp aborted;
     bn_pred fwd;
     bn_pred drop;
     int unsigned waited;
     int unsigned taken;
-    bit idle;
+    bit ready;
     o = 1 - v;
     say($sformatf("reset of side %s", v == 0 ? "A" : "B"));
-    rnd_quiesce(idle);
-    if (!idle) begin
+    rnd_approach(ready);
+    if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
+    rnd_inject(o, 1'b1, 1'b1);
+    rnd_inject(v, 1'b1, 1'b1);
+    rnd_meet(v);
+    if (rnd_trace) say($sformatf("reset meets %s, %s", rnd_port_state(0), rnd_port_state(1)));
 
     // Everything toward v and inside both crossings may be lost
     rnd_link_lost[v] = 1'b1;
@@ -912,12 +1223,15 @@
     rnd_forgive(v, 1'b1);
     rnd_orphan(v);
     env.sb.delivered_p = env.model.p_count;
-    rnd_order_exact = 1'b0;
 
+    aborted = env.ctrl[v].rx_presenting ? env.ctrl[v].rx_cur : null;
     env.ctrl[v].vif.rst_n = 1'b0;
     env.ctrl[v].abort_rx();
+    if (aborted != null) rnd_withdraw(v, aborted);
     env.model.side[v].reset();
     env.model.side[v].in_reset = 1'b1;
+    rnd_race(o, v, RND_RESET);
+    rnd_race(v, v, RND_RESET);
     foreach (env.ctrl[v].cred_out[i]) begin
       env.ctrl[v].cred_out[i] = 0;
       env.ctrl[v].cred_returned[i] = 0;
@@ -932,18 +1246,14 @@
       rnd_msg[o][i].loose = 1'b1;
     end
     rnd_possible[v].delete();
-    rnd_certain[v].delete();
+    rnd_certain_cycle[v].delete();
+    rnd_certain_cause[v].delete();
+    rnd_certain_first[v].delete();
+    rnd_certain_count[v].delete();
+    rnd_before[v].delete();
 
     // Doorbells and messages from v inside the crossing toward o may be lost
-    foreach (rnd_certain[o][vector]) begin
-      if (vector != int'(RND_ERR_VEC) && vector != 33) begin
-        rnd_possible[o][vector] = (rnd_possible[o].exists(vector) ? rnd_possible[o][vector] : 0)
-            + rnd_certain[o][vector];
-        rnd_certain[o][vector] = 0;
-      end
-    end
-    rnd_certain_cycle[v].delete();
-    rnd_certain_need[v].delete();
+    rnd_all_uncertain(o);
     rnd_link_event(o, 1'b1);
     cycles($urandom_range(10, 60), v);
     rnd_cpl_hold[o] = 1'b0;
@@ -956,6 +1266,7 @@
       rnd_slack[v][k] = 0;
     end
     rnd_watch_p[v].delete();
+    rnd_watch_racy[v].delete();
     rnd_cut_base[v] = env.ctrl[v].tx_cut;
     void'(rnd_reg_read(v, REG_ID));
     tlp = rnd_request(v, 1'b1, rnd_write_size(), 1'b0);
@@ -1064,8 +1375,12 @@
     for (int s = 0; s < 2; s++) begin
       for (int i = 0; i < NUM_SPADS; i++) rnd_spad[s][i] = new(0);
       for (int i = 0; i < NUM_MSGS; i++) rnd_msg[s][i] = new(env.model.side[s].msg_in[i]);
-      rnd_p_base[s] = env.ctrl[s].tx_p_taken - env.model.p_count[1-s];
       rnd_msix_base[s] = env.ctrl[s].msix_log.size();
+      rnd_recent[s].delete();
+      rnd_watch_racy[s].delete();
+      rnd_before[s].delete();
+      rnd_parked[s] = 1'b1;
+      rnd_event_cycle[s] = 0;
       for (int k = 0; k < 8; k++) rnd_err_base[s][k] = env.sb.err_events[s][k];
       rnd_busy[s].delete();
       env.sb.done_keys[s].delete();
@@ -1138,6 +1453,7 @@
     int unsigned low;
     int unsigned value;
     int unsigned lost;
+    int unsigned racy;
     int unsigned cut;
     bn_pred pred;
     bn_err_e kinds[6] = '{ERR_UR, ERR_MALFORMED, ERR_POISONED, ERR_PEER_DROP, ERR_UNEXP_CPL,
@@ -1147,13 +1463,17 @@
     for (int s = 0; s < 2; s++) begin
       lost = 0;
       foreach (rnd_watch_p[s][i]) lost += rnd_watch_p[s][i].lost;
+
+      // A write that an event may have refused at the other side need not be counted here
+      racy = 0;
+      foreach (rnd_watch_racy[s][i]) racy += rnd_watch_racy[s][i].lost;
       cut = env.ctrl[s].tx_cut - rnd_cut_base[s];
       for (int k = 0; k < 6; k++) begin
         high = env.sb.err_events[s][int'(kinds[k])] - rnd_err_base[s][int'(kinds[k])];
         low = high > rnd_slack[s][int'(kinds[k])] ? high - rnd_slack[s][int'(kinds[k])] : 0;
         if (kinds[k] == ERR_PEER_DROP) begin
           high += lost;
-          low  += (lost > cut) ? lost - cut : 0;
+          low  += (lost > cut + racy) ? lost - cut - racy : 0;
         end
         pred = rnd_reg_read(s, offsets[k]);
         pred.data_any = 1'b1;
@@ -1191,22 +1511,37 @@
     rnd_drain(8000);
   endtask
 
-  // MSI-X requests against the events: none without an event, one after the last certain event
+  // Certain events of a vector at side s, counting error events as one
+  function int unsigned rnd_certain_of(int s, int unsigned vector);
+    int unsigned count;
+    count = rnd_certain_cycle[s].exists(vector) ? rnd_certain_cycle[s][vector].size() : 0;
+    if (vector == int'(RND_ERR_VEC)) count += rnd_err_certain[s];
+    return count;
+  endfunction
+
+  // MSI-X requests against the events: none without an event, and one after the last certain
+  // event that follows every forwarded write expected before that event and taken
   function void rnd_check_msix();
     int unsigned requests[int unsigned];
-    int unsigned last_cycle[int unsigned];
-    int unsigned last_taken[int unsigned];
     int unsigned bound;
     int unsigned errors;
     int unsigned slack;
     int unsigned v;
+    int unsigned last;
+    int unsigned need;
+    int unsigned first;
+    int unsigned ordered;
+    int unsigned ordered_late;
     bit after;
     for (int s = 0; s < 2; s++) begin
       requests.delete();
+      ordered = 0;
+      ordered_late = 0;
       for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
         v = int'(env.ctrl[s].msix_log[i].vector);
         requests[v] = requests.exists(v) ? requests[v] + 1 : 1;
       end
+
       // Events left open by link events and resets may add requests but need none
       errors = 0;
       slack = 0;
@@ -1214,12 +1549,11 @@
         errors += env.sb.err_events[s][k] - rnd_err_base[s][k];
         slack += rnd_slack[s][k];
       end
-      rnd_event_count(s, RND_ERR_VEC, errors > slack ? errors - slack : 0);
-      if (slack > 0) rnd_event(s, RND_ERR_VEC, 1'b0, 0);
-      if (slack > 1) rnd_possible[s][int'(RND_ERR_VEC)] += slack - 1;
+      rnd_err_certain[s] = errors > slack ? errors - slack : 0;
+      if (slack > 0) rnd_maybe(s, int'(RND_ERR_VEC), slack);
       foreach (requests[vector]) begin
         bound = (rnd_possible[s].exists(vector) ? rnd_possible[s][vector] : 0)
-            + (rnd_certain[s].exists(vector) ? rnd_certain[s][vector] : 0);
+            + rnd_certain_of(s, vector);
         env.check(requests[vector] <= bound, $sformatf(
                   "side %0d vector %0d: %0d requests for at most %0d events",
                   s,
@@ -1228,38 +1562,49 @@
                   bound
                   ));
       end
-      foreach (rnd_certain[s][vector]) begin
-        if (rnd_certain[s][vector] == 0) continue;
+      if (rnd_err_certain[s] > 0)
+        env.check(requests.exists(int'(RND_ERR_VEC)), $sformatf(
+                  "side %0d error vector requested for %0d error events", s, rnd_err_certain[s]));
+
+      // Index among the posted TLPs taken at s that the request must not precede
+      foreach (rnd_certain_cycle[s][vector]) begin
+        if (rnd_certain_cycle[s][vector].size() == 0) continue;
+        last = rnd_certain_cycle[s][vector].size() - 1;
+        need = 0;
+        first = rnd_certain_first[s][vector][last];
+        for (int i = first; i < first + rnd_certain_count[s][vector][last]; i++)
+        if (rnd_before[s][i].taken_index > need) need = rnd_before[s][i].taken_index;
+        if (need > 0) begin
+          ordered++;
+          if (rnd_event_cycle[s] != 0 && rnd_certain_cycle[s][vector][last] > rnd_event_cycle[s])
+            ordered_late++;
+        end
         after = 1'b0;
         for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
           if (int'(env.ctrl[s].msix_log[i].vector) == vector
-              && env.ctrl[s].msix_log[i].cycle > rnd_certain_cycle[s][vector]
-              && (!rnd_order_exact || vector == RND_ERR_VEC
-                  || env.ctrl[s].msix_log[i].p_taken >= rnd_certain_need[s][vector]))
+              && env.ctrl[s].msix_log[i].cycle > rnd_certain_cycle[s][vector][last]
+              && env.ctrl[s].msix_log[i].p_taken >= need)
             after = 1'b1;
         end
         env.check(after, $sformatf(
-                  "side %0d vector %0d requested after its last event (%0d events, %0d requests)",
+                  "side %0d vector %0d requested after its last event and after posted TLP %0d (%0d events, %0d requests)",
                   s,
                   vector,
-                  rnd_certain[s][vector],
+                  need,
+                  rnd_certain_of(
+                      s, vector
+                  ),
                   requests.exists(
                       vector
                   ) ? requests[vector] : 0
                   ));
       end
+      say($sformatf("side %s MSI-X order behind writes checked on %0d vectors, %0d of them after the first event",
+                    s == 0 ? "A" : "B", ordered, ordered_late));
     end
   endfunction
 
-  // Error events count as certain vector events from the start of the run
-  function void rnd_event_count(int s, logic [MSIX_VEC_W-1:0] vector, int unsigned count);
-    if (count == 0) return;
-    rnd_certain[s][int'(vector)] = count;
-    rnd_certain_cycle[s][int'(vector)] = 0;
-    rnd_certain_need[s][int'(vector)] = 0;
-  endfunction
-
-  // A write met at the end of a reset was either dropped or forwarded, never both
+  // A TLP met by an event that allows two outcomes had exactly one of them
   function void rnd_check_pairs();
     int unsigned forwarded;
     int unsigned dropped;
@@ -1267,13 +1612,24 @@
     dropped = 0;
     foreach (rnd_pair_fwd[i]) begin
       env.check(rnd_pair_fwd[i].lost != rnd_pair_drop[i].lost, $sformatf(
-                "write at the reset end %s", rnd_pair_fwd[i].lost ? (rnd_pair_drop[i].lost ?
-                "vanished" : "was dropped") : (rnd_pair_drop[i].lost ? "was forwarded" :
-                "was both forwarded and dropped")));
+                "%s met by an event %s", rnd_pair_fwd[i].request.describe(),
+                rnd_pair_fwd[i].lost ? (rnd_pair_drop[i].lost ? "vanished" : "was refused") :
+                (rnd_pair_drop[i].lost ? "went through" : "both went through and was refused")));
       forwarded += !rnd_pair_fwd[i].lost;
       dropped += !rnd_pair_drop[i].lost;
     end
-    say($sformatf("writes at a reset end: %0d forwarded, %0d dropped", forwarded, dropped));
+    say($sformatf("TLPs with two outcomes at events: %0d went through, %0d refused", forwarded,
+                  dropped));
+
+    // Which outcome each TLP met by an event had, where it can be seen
+    forwarded = 0;
+    dropped = 0;
+    foreach (rnd_raced[i]) begin
+      if (rnd_observable(rnd_raced[i]) && !rnd_raced[i].lost) forwarded++;
+      if (rnd_observable(rnd_raced_alt[i]) && !rnd_raced_alt[i].lost) dropped++;
+    end
+    say($sformatf("TLPs met by events: %0d, %0d with the outcome before the event, %0d with the outcome after it",
+                  rnd_raced.size(), forwarded, dropped));
   endfunction
 
   function void rnd_print();
@@ -1315,7 +1671,6 @@
     // Plusargs leave out errors, completer faults or link events and resets when a seed is debugged
     rnd_errors = !$test$plusargs("RANDOM_NO_ERRORS");
     rnd_faults = !$test$plusargs("RANDOM_NO_FAULTS");
-    rnd_order_exact = 1'b1;
     say("configuring the random run");
     rnd_configure();
     checked_before = env.sb.checked;
