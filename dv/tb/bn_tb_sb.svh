@@ -7,6 +7,7 @@ class bn_scoreboard;
   bn_pred exp_cpl[2][int unsigned][$];
   bn_pred exp_err[2][$];
   int unsigned delivered_p[2];
+  bit skipped_p[2][int unsigned];
   bit lossy[2];
   int unsigned mismatches;
   int unsigned matched;
@@ -172,6 +173,7 @@ class bn_scoreboard;
         if (pred.optional) optional_met[y][CLS_P]++;
         if (pred.p_snapshot + 1 > delivered_p[pred.ingress])
           delivered_p[pred.ingress] = pred.p_snapshot + 1;
+        pass_skipped(pred.ingress);
         pred.t_out = got.t_leave;
         pred.taken_index = got.p_index;
         checked[y][CLS_P]++;
@@ -371,6 +373,19 @@ class bn_scoreboard;
       end
     end
     if (pred.err_valid && pred.err_kind_known) err_events[pred.ingress][int'(pred.err_kind)]--;
+  endfunction
+
+  // Count a forwarded write that was never taken as delivered once the writes before it are
+  function void skip_p(int x, int unsigned number);
+    skipped_p[x][number] = 1'b1;
+    pass_skipped(x);
+  endfunction
+
+  function void pass_skipped(int x);
+    while (skipped_p[x].exists(delivered_p[x] + 1)) begin
+      skipped_p[x].delete(delivered_p[x] + 1);
+      delivered_p[x]++;
+    end
   endfunction
 
   // Forget what a reset lost

@@ -18,6 +18,9 @@
   // covers the receive pipeline and the synchronizer of the other side's state
   localparam int unsigned RND_RACE = 8;
 
+  // Cycles after an event by which every TLP taken must see it
+  localparam int unsigned RND_LATE = 64;
+
   typedef struct {
     realtime due;
     bn_tlp tlp;
@@ -42,6 +45,7 @@
   bn_pred rnd_recent[2][$];
   bn_pred rnd_raced[$];
   bn_pred rnd_raced_alt[$];
+  int unsigned rnd_raced_cycle[$];
   int unsigned rnd_event_cycle[2];
   int unsigned rnd_cut_base[2];
   bn_pred rnd_pair_fwd[$];
@@ -887,6 +891,16 @@
     rnd_note(x, "TLP given up at an event");
     if (pred == null) return;
     env.sb.withdraw(pred);
+    foreach (rnd_recent[x][i]) begin
+      if (rnd_recent[x][i] == pred) begin
+        rnd_recent[x].delete(i);
+        break;
+      end
+    end
+
+    // Skip a forwarded write in the posted sequence, because the model counted it and later
+    // requests of x would otherwise wait for it
+    if (pred.route == ROUTE_FWD && tlp.cls() == CLS_P) env.sb.skip_p(x, pred.p_snapshot + 1);
     if (tlp.cls() == CLS_NP) rnd_busy[x].delete(rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr)));
     rnd_uncertain(1 - x, pred);
   endfunction
@@ -976,6 +990,7 @@
     env.sb.add(alt);
     rnd_raced.push_back(pred);
     rnd_raced_alt.push_back(alt);
+    rnd_raced_cycle.push_back(env.ctrl[x].cycle);
     if (alt.err_valid && alt.err_kind_known) rnd_slack[x][int'(alt.err_kind)]++;
     rnd_note(x, "TLP with two outcomes at an event");
 
@@ -1625,7 +1640,13 @@
     forwarded = 0;
     dropped = 0;
     foreach (rnd_raced[i]) begin
-      if (rnd_observable(rnd_raced[i]) && !rnd_raced[i].lost) forwarded++;
+      if (rnd_observable(rnd_raced[i]) && !rnd_raced[i].lost) begin
+        forwarded++;
+        if (rnd_raced[i].request.enter_cycle > rnd_raced_cycle[i] + RND_LATE)
+          env.check(1'b0, $sformatf("%s taken %0d cycles after an event has the outcome from before it",
+                                    rnd_raced[i].request.describe(),
+                                    rnd_raced[i].request.enter_cycle - rnd_raced_cycle[i]));
+      end
       if (rnd_observable(rnd_raced_alt[i]) && !rnd_raced_alt[i].lost) dropped++;
     end
     say($sformatf("TLPs met by events: %0d, %0d with the outcome before the event, %0d with the outcome after it",
