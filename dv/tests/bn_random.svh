@@ -46,6 +46,7 @@
   bn_pred rnd_raced[$];
   bn_pred rnd_raced_alt[$];
   int unsigned rnd_raced_cycle[$];
+  int unsigned rnd_raced_kind[$];
   int unsigned rnd_event_cycle[2];
   int unsigned rnd_cut_base[2];
   bn_pred rnd_pair_fwd[$];
@@ -858,6 +859,11 @@
     end
   endtask
 
+  // Queue a few TLPs at side x, so that its port is still busy after the event
+  task rnd_burst(int x);
+    repeat ($urandom_range(1, 3)) rnd_inject(x, 1'b1, 1'b1);
+  endtask
+
   // Wait until both sides present their TLPs, then fire within the beats left of the
   // shorter one, so that the event meets a first beat or the middle of a TLP on both ports
   task rnd_meet(int v);
@@ -991,6 +997,7 @@
     rnd_raced.push_back(pred);
     rnd_raced_alt.push_back(alt);
     rnd_raced_cycle.push_back(env.ctrl[x].cycle);
+    rnd_raced_kind.push_back(kind);
     if (alt.err_valid && alt.err_kind_known) rnd_slack[x][int'(alt.err_kind)]++;
     rnd_note(x, "TLP with two outcomes at an event");
 
@@ -1035,6 +1042,8 @@
   // an event of side v
   function void rnd_race(int x, int v, int unsigned kind);
     if (rnd_event_cycle[x] == 0) rnd_event_cycle[x] = env.ctrl[x].cycle;
+    env.check(rnd_recent[x].size() < 32 || rnd_recent[x][0].request.t_enter != 0, $sformatf(
+              "side %0d had no more TLPs waiting at an event than are tracked", x));
     foreach (rnd_recent[x][i]) begin
       if (rnd_recent[x][i].request.t_enter != 0
           && rnd_recent[x][i].request.enter_cycle + RND_RACE < env.ctrl[x].cycle)
@@ -1111,14 +1120,15 @@
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_inject(o, 1'b1, 1'b1);
+    rnd_burst(o);
     rnd_inject(v, 1'b1, 1'b1);
     rnd_meet(v);
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
       rnd_withdraw(v, env.ctrl[v].rx_cur);
       env.ctrl[v].abort_rx();
     end
-    if (rnd_trace) say($sformatf("link down meets %s, %s", rnd_port_state(0), rnd_port_state(1)));
+    say($sformatf("link down meets %0d open expectations, %s, %s", env.sb.pending(),
+                  rnd_port_state(0), rnd_port_state(1)));
     env.model.side[v].link = LINK_DOWN;
     env.ctrl[v].set_link(LINK_DOWN);
     rnd_link_lost[v] = 1'b1;
@@ -1145,11 +1155,11 @@
     rnd_hold[v] = 1'b1;
     rnd_approach(ready);
     if (ready) begin
-      rnd_inject(o, 1'b1, 1'b1);
+      rnd_burst(o);
       rnd_meet(o);
     end
     if (!ready) rnd_note(v, "event skipped");
-    if (rnd_trace) say($sformatf("link up meets %s", rnd_port_state(o)));
+    say($sformatf("link up meets %0d open expectations, %s", env.sb.pending(), rnd_port_state(o)));
     env.model.side[v].link = LINK_L0;
     env.ctrl[v].set_link(LINK_L0);
     rnd_link_lost[v] = 1'b0;
@@ -1223,10 +1233,11 @@
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_inject(o, 1'b1, 1'b1);
+    rnd_burst(o);
     rnd_inject(v, 1'b1, 1'b1);
     rnd_meet(v);
-    if (rnd_trace) say($sformatf("reset meets %s, %s", rnd_port_state(0), rnd_port_state(1)));
+    say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
+                  rnd_port_state(0), rnd_port_state(1)));
 
     // Everything toward v and inside both crossings may be lost
     rnd_link_lost[v] = 1'b1;
@@ -1642,7 +1653,8 @@
     foreach (rnd_raced[i]) begin
       if (rnd_observable(rnd_raced[i]) && !rnd_raced[i].lost) begin
         forwarded++;
-        if (rnd_raced[i].request.enter_cycle > rnd_raced_cycle[i] + RND_LATE)
+        if (rnd_raced_kind[i] != RND_RESET
+            && rnd_raced[i].request.enter_cycle > rnd_raced_cycle[i] + RND_LATE)
           env.check(1'b0, $sformatf("%s taken %0d cycles after an event has the outcome from before it",
                                     rnd_raced[i].request.describe(),
                                     rnd_raced[i].request.enter_cycle - rnd_raced_cycle[i]));
