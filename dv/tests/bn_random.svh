@@ -47,7 +47,7 @@
   bn_pred rnd_raced_alt[$];
   int unsigned rnd_raced_cycle[$];
   int unsigned rnd_raced_kind[$];
-  int unsigned rnd_event_cycle[2];
+  int unsigned rnd_event_last[2];
   int unsigned rnd_cut_base[2];
   bn_pred rnd_pair_fwd[$];
   bn_pred rnd_pair_drop[$];
@@ -250,15 +250,24 @@
     end
   endfunction
 
-  // Every certain event of side y but the link and error vectors becomes possible only
+  // Every certain event of side y but the link and error vectors becomes possible only,
+  // unless a forwarded write taken at the other side after its cause has left at y. The
+  // cause then reached y's registers, because it went ahead of that write in the posted
+  // stream.
   function void rnd_all_uncertain(int y);
+    int unsigned seen;
+    seen = env.sb.seen_p[1-y];
     foreach (rnd_certain_cycle[y][v]) begin
       if (v == int'(RND_ERR_VEC) || v == 33) continue;
-      rnd_maybe(y, v, rnd_certain_cycle[y][v].size());
-      rnd_certain_cycle[y][v].delete();
-      rnd_certain_cause[y][v].delete();
-      rnd_certain_first[y][v].delete();
-      rnd_certain_count[y][v].delete();
+      for (int i = rnd_certain_cycle[y][v].size() - 1; i >= 0; i--) begin
+        if (rnd_certain_cause[y][v][i] != null && rnd_certain_cause[y][v][i].p_snapshot < seen)
+          continue;
+        rnd_certain_cycle[y][v].delete(i);
+        rnd_certain_cause[y][v].delete(i);
+        rnd_certain_first[y][v].delete(i);
+        rnd_certain_count[y][v].delete(i);
+        rnd_maybe(y, v);
+      end
     end
   endfunction
 
@@ -1041,7 +1050,7 @@
   // Outcomes left open for the TLPs of side x that were not yet taken or taken just before
   // an event of side v
   function void rnd_race(int x, int v, int unsigned kind);
-    if (rnd_event_cycle[x] == 0) rnd_event_cycle[x] = env.ctrl[x].cycle;
+    rnd_event_last[x] = env.ctrl[x].cycle;
     env.check(rnd_recent[x].size() < 32 || rnd_recent[x][0].request.t_enter != 0, $sformatf(
               "side %0d had no more TLPs waiting at an event than are tracked", x));
     foreach (rnd_recent[x][i]) begin
@@ -1406,7 +1415,7 @@
       rnd_watch_racy[s].delete();
       rnd_before[s].delete();
       rnd_parked[s] = 1'b1;
-      rnd_event_cycle[s] = 0;
+      rnd_event_last[s] = 0;
       for (int k = 0; k < 8; k++) rnd_err_base[s][k] = env.sb.err_events[s][k];
       rnd_busy[s].delete();
       env.sb.done_keys[s].delete();
@@ -1545,7 +1554,7 @@
     return count;
   endfunction
 
-  // MSI-X requests against the events: none without an event, and one after the last certain
+  // MSI-X requests against the events: none without an event, and one after each certain
   // event that follows every forwarded write expected before that event and taken
   function void rnd_check_msix();
     int unsigned requests[int unsigned];
@@ -1553,16 +1562,18 @@
     int unsigned errors;
     int unsigned slack;
     int unsigned v;
-    int unsigned last;
     int unsigned need;
     int unsigned first;
     int unsigned ordered;
-    int unsigned ordered_late;
+    int unsigned ordered_across;
+    int unsigned events;
+    int unsigned missed;
     bit after;
     for (int s = 0; s < 2; s++) begin
       requests.delete();
+      events = 0;
       ordered = 0;
-      ordered_late = 0;
+      ordered_across = 0;
       for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
         v = int'(env.ctrl[s].msix_log[i].vector);
         requests[v] = requests.exists(v) ? requests[v] + 1 : 1;
@@ -1592,41 +1603,41 @@
         env.check(requests.exists(int'(RND_ERR_VEC)), $sformatf(
                   "side %0d error vector requested for %0d error events", s, rnd_err_certain[s]));
 
-      // Index among the posted TLPs taken at s that the request must not precede
+      // Each certain event needs a later request that follows every posted TLP taken at s
+      // from those expected before the event, whatever events came in between
       foreach (rnd_certain_cycle[s][vector]) begin
-        if (rnd_certain_cycle[s][vector].size() == 0) continue;
-        last = rnd_certain_cycle[s][vector].size() - 1;
-        need = 0;
-        first = rnd_certain_first[s][vector][last];
-        for (int i = first; i < first + rnd_certain_count[s][vector][last]; i++)
-        if (rnd_before[s][i].taken_index > need) need = rnd_before[s][i].taken_index;
-        if (need > 0) begin
-          ordered++;
-          if (rnd_event_cycle[s] != 0 && rnd_certain_cycle[s][vector][last] > rnd_event_cycle[s])
-            ordered_late++;
+        missed = 0;
+        for (int k = 0; k < rnd_certain_cycle[s][vector].size(); k++) begin
+          need = 0;
+          first = rnd_certain_first[s][vector][k];
+          for (int i = first; i < first + rnd_certain_count[s][vector][k]; i++)
+          if (rnd_before[s][i].taken_index > need) need = rnd_before[s][i].taken_index;
+          events++;
+          if (need > 0) begin
+            ordered++;
+            if (rnd_certain_cycle[s][vector][k] < rnd_event_last[s]) ordered_across++;
+          end
+          after = 1'b0;
+          for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size() && !after; i++) begin
+            if (int'(env.ctrl[s].msix_log[i].vector) == vector
+                && env.ctrl[s].msix_log[i].cycle > rnd_certain_cycle[s][vector][k]
+                && env.ctrl[s].msix_log[i].p_taken >= need)
+              after = 1'b1;
+          end
+          if (!after) begin
+            missed++;
+            say($sformatf("side %0d vector %0d: no request after the event of cycle %0d and posted TLP %0d",
+                          s, vector, rnd_certain_cycle[s][vector][k], need));
+          end
         end
-        after = 1'b0;
-        for (int i = rnd_msix_base[s]; i < env.ctrl[s].msix_log.size(); i++) begin
-          if (int'(env.ctrl[s].msix_log[i].vector) == vector
-              && env.ctrl[s].msix_log[i].cycle > rnd_certain_cycle[s][vector][last]
-              && env.ctrl[s].msix_log[i].p_taken >= need)
-            after = 1'b1;
-        end
-        env.check(after, $sformatf(
-                  "side %0d vector %0d requested after its last event and after posted TLP %0d (%0d events, %0d requests)",
-                  s,
-                  vector,
-                  need,
-                  rnd_certain_of(
-                      s, vector
-                  ),
-                  requests.exists(
-                      vector
-                  ) ? requests[vector] : 0
-                  ));
+        if (rnd_certain_cycle[s][vector].size() > 0)
+          env.check(missed == 0, $sformatf(
+                    "side %0d vector %0d requested after each of its %0d certain events and the posted TLPs before it (%0d missed, %0d requests)",
+                    s, vector, rnd_certain_cycle[s][vector].size(), missed,
+                    requests.exists(vector) ? requests[vector] : 0));
       end
-      say($sformatf("side %s MSI-X order behind writes checked on %0d vectors, %0d of them after the first event",
-                    s == 0 ? "A" : "B", ordered, ordered_late));
+      say($sformatf("side %s MSI-X order checked on %0d certain events, %0d of them behind writes, %0d of those before a later link or reset event",
+                    s == 0 ? "A" : "B", events, ordered, ordered_across));
     end
   endfunction
 
