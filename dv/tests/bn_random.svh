@@ -868,6 +868,14 @@
     end
   endtask
 
+  // Give side v one TLP for its event unless it still presents one. A TLP queued behind it
+  // would be presented after the event with an outcome the model did not predict, because
+  // it was predicted before the event, and at a reset it would also go ahead of the
+  // accesses that wait for the first cycle after the reset.
+  task rnd_own(int v);
+    if (!env.ctrl[v].rx_presenting) rnd_inject(v, 1'b1, 1'b1);
+  endtask
+
   // Queue a few TLPs at side x, so that its port is still busy after the event
   task rnd_burst(int x);
     repeat ($urandom_range(1, 3)) rnd_inject(x, 1'b1, 1'b1);
@@ -1130,7 +1138,7 @@
       return;
     end
     rnd_burst(o);
-    rnd_inject(v, 1'b1, 1'b1);
+    rnd_own(v);
     rnd_meet(v);
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
       rnd_withdraw(v, env.ctrl[v].rx_cur);
@@ -1243,7 +1251,7 @@
       return;
     end
     rnd_burst(o);
-    rnd_inject(v, 1'b1, 1'b1);
+    rnd_own(v);
     rnd_meet(v);
     say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
                   rnd_port_state(0), rnd_port_state(1)));
