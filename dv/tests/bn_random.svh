@@ -848,17 +848,17 @@
 
   // Hand side x a TLP for the event to meet: a long write, a read or a peer register access
   // toward the other side, or the next completion planned at x
-  task rnd_inject(int x, bit reads, bit cpls);
+  task rnd_inject(int x, bit peer);
     bn_tlp tlp;
     int unsigned pick;
     pick = $urandom_range(99);
-    if (cpls && pick < 25 && rnd_cpls[x].size() > 0 && rnd_cpls[x][0].kind == RND_FWD) begin
+    if (pick < 25 && rnd_cpls[x].size() > 0 && rnd_cpls[x][0].kind == RND_FWD) begin
       rnd_emit(x, rnd_cpls[x].pop_front());
       rnd_note(x, "completion met by an event");
-    end else if (reads && pick < 45) begin
+    end else if (pick < 45) begin
       tlp = rnd_request(x, 1'b0, rnd_read_size(), 1'b0);
       void'(rnd_send(x, tlp, "read met by an event"));
-    end else if (pick < 60) begin
+    end else if (peer && pick < 60) begin
       rnd_peer(x);
       rnd_note(x, "peer access met by an event");
     end else begin
@@ -868,17 +868,24 @@
     end
   endtask
 
-  // Give side v one TLP for its event unless it still presents one. A TLP queued behind it
-  // would be presented after the event with an outcome the model did not predict, because
-  // it was predicted before the event, and at a reset it would also go ahead of the
-  // accesses that wait for the first cycle after the reset.
-  task rnd_own(int v);
-    if (!env.ctrl[v].rx_presenting) rnd_inject(v, 1'b1, 1'b1);
+  // Let side v finish the TLP it still presents. The TLP that v gives up at the event must
+  // be one whose prediction changed no register of the model, and a TLP queued behind it
+  // would be presented after the event with an outcome predicted before it.
+  task rnd_settle(int v, inout bit ready);
+    int unsigned waited;
+    waited = 0;
+    while (env.ctrl[v].rx_presenting && waited < 1024) begin
+      cycles(1, v);
+      waited++;
+    end
+    if (!env.ctrl[v].rx_presenting) return;
+    say($sformatf("event skipped, %s", rnd_port_state(v)));
+    ready = 1'b0;
   endtask
 
   // Queue a few TLPs at side x, so that its port is still busy after the event
   task rnd_burst(int x);
-    repeat ($urandom_range(1, 3)) rnd_inject(x, 1'b1, 1'b1);
+    repeat ($urandom_range(1, 3)) rnd_inject(x, 1'b1);
   endtask
 
   // Wait until both sides present their TLPs, then fire within the beats left of the
@@ -1132,13 +1139,14 @@
     o = 1 - v;
     say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
     rnd_approach(ready);
+    if (ready) rnd_settle(v, ready);
     if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
     rnd_burst(o);
-    rnd_own(v);
+    rnd_inject(v, 1'b0);
     rnd_meet(v);
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
       rnd_withdraw(v, env.ctrl[v].rx_cur);
@@ -1245,13 +1253,14 @@
     o = 1 - v;
     say($sformatf("reset of side %s", v == 0 ? "A" : "B"));
     rnd_approach(ready);
+    if (ready) rnd_settle(v, ready);
     if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
     rnd_burst(o);
-    rnd_own(v);
+    rnd_inject(v, 1'b0);
     rnd_meet(v);
     say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
                   rnd_port_state(0), rnd_port_state(1)));
