@@ -719,4 +719,92 @@
       env.drain();
       env.check(env.sb.pending() == 0, $sformatf("traffic after reset of side %0d is exact", x));
     end
+    for (int x = 0; x < 2; x++) quiet_end(x);
+  endtask
+
+  // Receive readies of side s, one sample a cycle from the reset of the other side on
+  bit ready_trace[2][2][$];
+
+  task trace_readies(int s, int unsigned count);
+    ready_trace[s][0].delete();
+    ready_trace[s][1].delete();
+    repeat (count) begin
+      @(posedge env.ctrl[s].vif.clk);
+      #0.5;
+      ready_trace[s][0].push_back(env.ctrl[s].vif.rx_p_ready);
+      ready_trace[s][1].push_back(env.ctrl[s].vif.rx_np_ready);
+    end
+  endtask
+
+  // Sample of the last rise of a trace, and the low run just before it
+  function void last_rise(bit trace[$], output int rise, output int low_run);
+    rise = -1;
+    low_run = 0;
+    for (int k = trace.size() - 1; k > 0; k--) begin
+      if (trace[k] && !trace[k-1]) begin
+        rise = k;
+        break;
+      end
+    end
+    if (rise < 0) return;
+    for (int k = rise - 1; k >= 0 && !trace[k]; k--) low_run++;
+  endfunction
+
+  // Reset side x alone with both queues empty and no traffic. Both crossings end their quiet
+  // period in one cycle of their own clock, so the P and NP readies of each side must rise
+  // together after at least QUIET_CYCLES low cycles and stay high.
+  task quiet_end(int x);
+    localparam int QUIET_CYCLES = 2 * 4096 / DATA_W + 16;
+    localparam int unsigned SAMPLES = 400;
+    localparam int unsigned SETTLED = 100;
+    int y;
+    int rise[2];
+    int low_run[2];
+    y = 1 - x;
+    say($sformatf("side %0d reset with both sides idle, readies traced through the quiet period", x));
+    env.drain();
+
+    // Trace both sides from the reset on
+    fork
+      trace_readies(0, SAMPLES);
+      trace_readies(1, SAMPLES);
+      begin
+        @(posedge env.ctrl[x].vif.clk);
+        #0.3;
+        env.ctrl[x].vif.rst_n = 1'b0;
+        restart_credits(x);
+        env.model.side[x].reset();
+        cycles(40, y);
+        @(posedge env.ctrl[x].vif.clk);
+        #0.3;
+        env.ctrl[x].vif.rst_n = 1'b1;
+      end
+    join
+
+    // Compare the last rise of P and NP on each side
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 2; c++) last_rise(ready_trace[s][c], rise[c], low_run[c]);
+      say($sformatf("side %0d: P ready last rises at sample %0d after %0d low, NP at %0d after %0d low",
+                    s, rise[0], low_run[0], rise[1], low_run[1]));
+      env.check(rise[0] >= 0 && rise[1] >= 0, $sformatf(
+                "side %0d P and NP readies rise after the reset of side %0d", s, x));
+      env.check(rise[0] == rise[1], $sformatf(
+                "side %0d P and NP readies rise in the same cycle at the end of the quiet period", s));
+      env.check(low_run[0] >= QUIET_CYCLES && low_run[1] >= QUIET_CYCLES, $sformatf(
+                "side %0d P and NP readies low for at least %0d cycles before they rise", s,
+                QUIET_CYCLES));
+      env.check(rise[0] >= 0 && rise[0] < int'(SAMPLES - SETTLED) && rise[1] < int'(SAMPLES - SETTLED)
+                && ready_trace[s][0][SAMPLES-1] && ready_trace[s][1][SAMPLES-1], $sformatf(
+                "side %0d P and NP readies up within %0d cycles and high to the end of the trace", s,
+                SAMPLES - SETTLED));
+    end
+
+    // Bring side x back into service
+    env.wait_quarantine();
+    env.configure(x);
+    env.drain();
+    void'(env.write(x, BAR2 + off(32'h100), 64, BAR_2));
+    void'(env.write(y, BAR2 + off(32'h100), 64, BAR_2));
+    env.drain();
+    env.check(env.sb.pending() == 0, $sformatf("writes after the idle reset of side %0d are exact", x));
   endtask
