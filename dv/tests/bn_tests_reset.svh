@@ -660,7 +660,8 @@
   endtask
 
   // One-dword writes taken every cycle at side y across the held reset of the crossing
-  // toward side x, its release and the quiet period, so one is taken in the last held cycle
+  // toward side x, its release and the quiet period, so one is taken in the last held cycle.
+  // An idle reset of each side follows, with the readies traced through the quiet period.
   task test_reset_held_edge();
     localparam int unsigned WRITES = 240;
     int x;
@@ -750,9 +751,9 @@
     for (int k = rise - 1; k >= 0 && !trace[k]; k--) low_run++;
   endfunction
 
-  // Reset side x alone with both queues empty and no traffic. Both crossings end their quiet
-  // period in one cycle of their own clock, so the P and NP readies of each side must rise
-  // together after at least QUIET_CYCLES low cycles and stay high.
+  // Reset side x alone with every queue empty. The P and NP room of a side both come from the
+  // write half of one crossing, whose quiet period ends in a single cycle, so the two readies
+  // must rise together after at least QUIET_CYCLES low cycles and then stay high.
   task quiet_end(int x);
     localparam int QUIET_CYCLES = 2 * 4096 / DATA_W + 16;
     localparam int unsigned SAMPLES = 400;
