@@ -81,7 +81,7 @@ cpl_timeout_reset   Reset value of CPL_TIMEOUT in the plain build
 stopped_clock       A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
 power_mixed         Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
 reset_first_cycle   Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
-reset_held_edge     One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period
+reset_held_edge     One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period, then an idle reset of each side in which the P and NP readies of both sides rise in the same cycle after at least QUIET_CYCLES low cycles
 down_drain          Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
 l1_every_offset     A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
 reg_upper           One-dword reads of the upper dword of each register pair
@@ -126,10 +126,30 @@ Every expectation comes from the reference model. The scoreboard checks
 headers, data, PCIe order, a completion for every read, interrupts, error
 reports and the counters at the end. Where the specification leaves two
 outcomes open (a write taken as a reset ends is forwarded or dropped), the
-test accepts exactly those and counts them. Before a link or reset event the
-receive ports are let go idle, so TLPs that arrive at the event itself are
-not exercised. MSI-X order behind writes is checked only until the first link
-event or reset.
+test accepts exactly those and counts them.
+
+Before a link or reset event the test stops new requests until both receive
+queues are empty. The completer model keeps answering while a request waits
+at a port, because that request can need the tags its completions free. The
+side of the event finishes the TLP it presents. The test then queues one to
+three TLPs at the other side and one at the side of the event, and fires the
+event while both ports are at a first beat or in the middle of a TLP, with
+earlier traffic still in the bridge. The side of the event gives up a first
+beat that was not taken, and a reset loses its TLP whole. A TLP taken within
+8 cycles before an event, or after it, may have either outcome. A TLP taken
+more than 64 cycles after a link goes down or returns must have the outcome
+from after it.
+
+Every MSI-X event that the model knows will happen must be followed by a
+request for its vector that comes after every forwarded write expected before
+the event and taken by the controller, also across link events and resets. A
+reset of a side drops the events pending at that side. At the other side, an
+event caused by the reset side becomes possible only, unless a forwarded write
+sent after its cause has already left. Requests of one vector merge, so a
+request that overtakes its writes is hidden when a later request of that
+vector follows them. The read quarantine that follows a reset is taken into
+the model from the design's quarantine outputs, not computed from
+CPL_TIMEOUT_RESET.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
@@ -368,35 +388,46 @@ test at a time, and stops at the first failed check, assertion or testbench
 time limit. A row whose text has moved is applied at the nearest line with the
 same text within 30 lines. A mutant counts as killed when its test fails or
 the testbench's watchdog fires, never when the build fails or the wall-clock
-limit is reached. The unmutated tree runs the same tests first. Mutant builds
-compile their C++ at -O0 and share objects through ccache.
-``dv/mutants/waivers.tsv`` holds at most two waivers, each with its reason.
+limit is reached. A bn_npt unit run is line buffered, so its first error ends
+it. The unmutated tree runs the same tests first, unless ``make test`` has
+already passed the same catching runs on the same sources and its results are
+up to date. Mutant builds compile their C++ at -O0 without coverage and share
+objects through ccache. A row stopped by the wall-clock limit has no verdict,
+fails the target and cannot be waived. ``dv/mutants/waivers.tsv`` holds at
+most two waivers, each with its reason.
 
-=================== ===================================== ====================================
+Row m08 left the table because a later fix rewrote its line in
+``bn_ord_rd_np.sv``, and ``draw.sh`` drew m31 in its place, numbered after the
+highest id.
+
+=================== ===================================== ==========================================================
 Target              Rows                                  Last result
-=================== ===================================== ====================================
+=================== ===================================== ==========================================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           20 killed, 8 survived, 2 waived
-=================== ===================================== ====================================
+make mutants        All 30 rows                           21 killed, 6 survived, 2 waived, and m08 line gone, before m31 was drawn
+run.sh m31          The new row                           killed by small/reset_first/reset_held_edge
+=================== ===================================== ==========================================================
 
-The full run was measured before the last RTL fixes were merged and has not
-been rerun since. The survivors of that run, and why each is still alive:
+The full run was taken before the last fixes of bn_npt_drain, bn_pm and the
+held-reset handshake were merged and has not been rerun since. The survivors
+of that run, and why each is still alive:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason
 ===== ==================== ===================================================================================
-m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. Equivalent by reading, eqy left one partition undecided
-m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. eqy proves it equivalent
-m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, which matters only when the order array is written. eqy proves it equivalent
-m13   bn_ord.sv            Reset value of wr_busy_q, hidden while the other side's busy is held through this side's reset (the l1_peer_reset known issue)
-m15   bn_credit.sv         Non-posted data credits never move, because every forwarded non-posted request is a read without data
-m24   bn_tx_arb.sv         The pending count is conservative by one cycle, so the mutant delays other classes but never over-issues. Not proved
-m25   bn_tx.sv             Reached only when the completion holding buffer is empty in mid-TLP and the link returns before the next beat. Two glitch tests did not reach it
-m29   bn_regs.sv           An extra generate pass that assigns a view entry that does not exist. Not proved
+m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. A SymbiYosys miter proves the outputs equal
+m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. A SymbiYosys miter proves the outputs equal
+m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, read only when the order array is written. A SymbiYosys miter proves the outputs equal
+m15   bn_credit.sv         A non-posted take never carries data, proved on bn_tx_arb, so the non-posted data count never moves
+m25   bn_tx.sv             Reached only when the completion holding buffer is empty in mid-TLP. cpl_gap_down found no such gap in 48 rounds
+m29   bn_regs.sv           Drives an entry that does not exist. slang rejects it, and Verilator keeps the original driver of entry 0
 ===== ==================== ===================================================================================
 
-The two waivers are used by m20 and m21, so m11 and m12 cannot be waived
-although eqy proves them equivalent. The full table therefore fails, and only
-``make mutants-npt`` runs in CI. The full run also takes about 26 minutes on
-two cores by itself, which CI's half hour cannot hold together with the other
-targets.
+The miters of m03, m11, m12 and m15 reset only in the first cycle and leave
+reset, the run state and every input free afterwards, so resets in mid-traffic
+and the held-reset handshake are inside the proofs. Each has a negative
+control that fails. They were run outside the repository and are not a make
+target. The two waivers are used by m20 and m21, so these four cannot be
+waived, the full table fails, and only ``make mutants-npt`` runs in CI. The
+full table also needs about 36 CPU-minutes, which CI's half hour on two cores
+cannot hold together with the other targets.
