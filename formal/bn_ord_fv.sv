@@ -854,7 +854,6 @@ module bn_ord_fv
         assert (dut.p_beat_released_wr == p_beat_seen_q[1]);
         assert (dut.u_wr.p_beat_rel_q == p_beat_seen_q[2]);
         assert (dut.u_wr.p_beat_used_q == p_beats_in_q - p_beat_seen_q[2]);
-        assert (dut.u_wr.quiet_q == '0);
       end
     end
 
@@ -864,7 +863,7 @@ module bn_ord_fv
     // if the handshake changes.
     localparam logic [1:0] READY = 2'b10;
     localparam logic [1:0] CLEAR = 2'b11;
-    localparam int unsigned BOOT_RUN = 16;
+    localparam int unsigned BOOT_RUN = 14;
 
     /* verilator lint_off PROCASSINIT */
     logic [4:0] boot_q = '0;
@@ -893,12 +892,12 @@ module bn_ord_fv
     always_comb begin
       boot_step = boot_q - 5'd3;
       if (boot_step < 5'd3) wr_boot_state = STOP;
-      else if (boot_step < 5'd12) wr_boot_state = CLEAR;
+      else if (boot_step < 5'd6) wr_boot_state = CLEAR;
       else if (boot_step < 5'd13) wr_boot_state = READY;
       else wr_boot_state = RUN;
       if (boot_step < 5'd3) rd_boot_state = STOP;
-      else if (boot_step < 5'd8) rd_boot_state = CLEAR;
-      else if (boot_step < 5'd15) rd_boot_state = READY;
+      else if (boot_step < 5'd6) rd_boot_state = CLEAR;
+      else if (boot_step < 5'd9) rd_boot_state = READY;
       else rd_boot_state = RUN;
     end
 
@@ -912,12 +911,11 @@ module bn_ord_fv
         assert (dut.u_hold_rd.u_sync_peer.stage_q[0] == wr_state_seen_q[0]);
         assert (dut.u_hold_rd.u_sync_peer.stage_q[1] == wr_state_seen_q[1]);
         assert (dut.wr_state == wr_boot_state && dut.rd_state == rd_boot_state);
-        if (boot_step < 5'(BOOT_RUN)) begin
-          assert (dut.u_hold_wr.settle_q == ((boot_step < 5'd3) ? 4'd0 :
-                  (boot_step < 5'd11) ? 4'(boot_step - 5'd3) : 4'd8));
-          assert (dut.u_hold_rd.settle_q == ((boot_step < 5'd3) ? 3'd0 :
-                  (boot_step < 5'd7) ? 3'(boot_step - 5'd3) : 3'd4));
-        end
+        assert (dut.u_hold_wr.drain_q == ((boot_step < 5'd12) ? 4'(boot_step) :
+                (boot_step < 5'(BOOT_RUN)) ? 4'd12 : 4'd0));
+        assert (dut.u_hold_rd.drain_q == '0);
+        assert (dut.u_wr.quiet_q == ((boot_step < 5'(BOOT_RUN)) ? 2'd2 :
+                (boot_step == 5'(BOOT_RUN)) ? 2'd1 : 2'd0));
       end
       if (started && !both_ran_q) begin
         assert (p_admitted_q == '0 && p_headers_q == '0 && p_written_q == '0);
