@@ -859,8 +859,9 @@ module bn_ord_fv
 
     // Start-up schedule. With one clock and one reset both handshakes run the
     // same way every time, so each step is pinned by its cycle count after
-    // reset. The steps were read from a cover trace, and the base case fails
-    // if the handshake changes.
+    // reset, along with the drain count and the quiet period. The steps were
+    // read from a cover trace. The base case reaches only the first steps, so
+    // a changed handshake shows up as a failed induction step.
     localparam logic [1:0] READY = 2'b10;
     localparam logic [1:0] CLEAR = 2'b11;
     localparam int unsigned BOOT_RUN = 14;
