@@ -191,13 +191,15 @@ Formal proofs
 =============
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
-segments and a 128-bit data bus, two runs at a time, each limited to 480
-seconds. A proof holds in every reachable state. A bounded check covers every
-trace up to its depth in solver steps, and a two-clock step is half a clock
-period. A cover run must reach each of its cover statements within its depth.
-A run that fails, times out or ends undecided fails the target. A run named in
-``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
-listed apart.
+segments and a 128-bit data bus unless the row says otherwise, two runs at a
+time, each limited to 900 seconds. The one-clock and cover runs of bn_ord use
+a 256-bit data bus with 16-beat data queues, so both data queues fill within
+the bounded depth. A proof holds in every reachable state. A bounded check
+covers every trace up to its depth in solver steps, and a two-clock step is
+half a clock period. A cover run must reach each of its cover statements
+within its depth. A run that fails, times out or ends undecided fails the
+target. A run named in ``dv/tests/known_issues.txt`` may end with a
+counterexample, and it is then listed apart.
 
 ============ ============= ====== ================ ======== ======================================================================
 Harness      Task          Mode   Engine           Depth    Properties
@@ -206,42 +208,112 @@ bn_npt       tags          prove  smtbmc yices     k = 4    Tags granted only fr
 bn_npt       age           bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
 bn_npt       contain       bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
 bn_npt       cover         cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       one_clock     bmc    abc bmc3         35       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
+bn_ord       order         prove  smtbmc yices     k = 6    One clock, one reset: P leave once and in order, and the posted in-flight bounds hold
+bn_ord       one_clock     bmc    abc bmc3         36       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
 bn_ord       two_clock     bmc    abc bmc3         52       The same with two clocks, ratio at most 3
 bn_ord       stopped_clock bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
 bn_ord       contain       bmc    abc bmc3         34       Ordering up to and through containment
 bn_ord       hold          bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
-bn_ord       cover         cover  smtbmc bitwuzla  32       All three header queues full, two P, one NP and one Cpl leave
-bn_ord_hold  cover         cover  smtbmc yices     60       A reset of each half after the start, then the end of its handshake
-bn_ord_hold  single        prove  abc pdr          none     One clock, one reset: the handshake ends within 16 cycles of the later of release and read-half stop
-bn_ord_hold  single_two    bmc    abc bmc3         60       The same with two clocks (known issue, fails at step 45)
-bn_ord_hold  one_clock     prove  abc pdr          none     One clock, resets at any time (known issue, fails at step 38)
+bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
+bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
+bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
+bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
+bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
+bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
+bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
+bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
+bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============= ====== ================ ======== ======================================================================
 
 The tags proof is strengthened by invariants proved with it: a tag is owned
 exactly when its state is not free, the number of free tags equals the fill of
 the free list, and each valid slot of the free list holds a free tag, each tag
-once. The handshake runs check the two bn_ord_hold halves alone, with the
-read half's TLP boundary left free, and the hold run of bn_ord checks that the
-read half reaches that boundary when its outputs are taken.
+once. The hold run of bn_ord checks that the read half reaches its TLP
+boundary when its outputs are taken.
 
-Only the tags proof and the single-reset handshake proof are unbounded. The
-ordering properties of bn_ord and the bounds of bn_npt are bounded checks.
-Induction and PDR did not close on them within the time limit. In one clock,
-all three header queues are full by step 24 and two P, one NP and one Cpl have
-left by step 30. The two-clock run sees at most the first posted TLP leave. No
-run wraps a sequence number or fills a data queue, and the local containment
-bound of bn_ord (104 cycles at this size) lies beyond every depth, so that
-bound and the delivery through bn_ord are checked in simulation only (the
-down_drain test and the a_drain_bound assertion). The bn_ord harness counts
-serial numbers in 4 bits, and its compares hold only while its in-flight
-bounds hold, which the same runs check. The proofs run with QUIET_CYCLES at 2,
-because the default quiet period would put the first TLP beyond every depth.
+The posted order proof is strengthened by invariants proved with it. With one
+clock and one reset, both held-reset handshakes take the same steps every
+time, so the harness pins each start-up step by its cycle count. Both halves
+run from the fourteenth cycle after reset, and the quiet period ends a cycle
+later. If the handshake changes, the induction step fails and the schedule
+must be read again from a cover trace. Every posted count, Gray count and
+synchronizer stage is matched against a wider ghost count, because a count one
+bit wider than its queue cannot order two counts. The harness walks the posted
+header queue from the output stage to the newest entry, and each entry must
+carry the next serial number and the beats admitted for it. Posted traffic in
+this proof starts once both halves run, and the bounded runs cover the cycles
+before that. With the header write address of the write half changed to the
+admission index in a copy of the RTL, the proof fails at the queue walk.
 
-Both handshake counterexamples are open. A reset that hits a handshake in
-progress makes the next one take 18 cycles, and with two clocks a single
-reset can take 17 cycles of each clock, against the 16 that the Bernina-NTB
-interface specification states.
+The tags proof, the one-clock handshake proofs, the posted order proof and
+the refusal proof are unbounded. NP and Cpl order, the posted wait and the
+bounds of bn_npt are bounded checks. For the posted wait, k-induction at
+length 10 and PDR did not close within 15 minutes. The one-clock run stops at
+depth 36, because the next step did not finish within 4 minutes. Within that
+depth the cover run fills every queue and wraps every header read pointer. The
+data pointers, the crossing counts and the posted sequence number wrap only
+later. The NP counts wrap at step 43, and 16 posted writes need four turns of
+the release loop, about 67 steps. NP and Cpl order across a wrap of the posted
+sequence number is therefore checked in simulation only (a_np_after_p,
+a_cpl_after_p). The proofs run with QUIET_CYCLES at 2, because the default
+quiet period would put the first TLP beyond every depth.
+
+In the handshake runs a reset asserts at any step and is released on its own
+clock, no earlier than its third edge, and steps in which neither clock moves
+are skipped. A half may run only if the other half has passed CLEAR out of
+reset since that half's last reset and since this half last ran, as sampled
+through the state synchronizer. The one-clock proofs close by induction of
+length 20 without added invariants. The two-clock checks are bounded at 48
+steps, which does not reach every worst case. The stopped-clock run finds
+that a read half whose clock stops through a whole write-half reset runs once
+on the READY it held from before that reset.
+
+Link-down drain bounds
+----------------------
+
+The two bounds of link-down containment have harnesses of their own. Neither
+bound is proved. PDR ran 40 minutes on each without closing (bn_ord_drain
+local, and bn_npt_drain deliver at a 4-beat buffer and NP_DEPTH 2), so those
+two tasks are not in ``make formal``. A bounded check cannot reach them within
+the time limit, because each bound adds a constant (16 and 32 cycles) to its
+queue terms, so the first step at which it can fail lies beyond depth 60 at
+every size where it applies. The bounds are checked in simulation by
+a_drain_bound of bn_ord and a_delivery_bound of bn_npt, which every top-level
+build carries. The formal runs check what the bounds rest on.
+
+The bn_ord_drain harness runs one clock with the smallest queues the
+specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
+CPL_HDR_DEPTH 6, CPL_DATA_BEATS 12), where the local bound is 62 cycles. No
+property reads the data, so the full bus width costs nothing and gives the
+fewest beats per TLP. The link goes down once and stays down, and containment
+follows it by one register. Posted, non-posted and completion TLPs still
+enter for 4 cycles after the link goes down, and none after that. Under
+containment bn_tx, bn_npt and the peer response slots take every item in the
+cycle it is offered, which the refuse run proves for bn_npt. The property is
+that rd_queued is low from the bound on. The long run must find a
+counterexample to the same property at 36 cycles, so it shows a drain of 37
+cycles. Its counterexample lands on frame 53 of 54, so a later start-up would
+turn it into an error of the run.
+
+Below the smallest legal queues the bound does not hold. With 2 header slots
+in every queue and 8 data beats in P and Cpl, where the formula gives 38
+cycles, a bounded check finds the queues still busy 38 cycles after the link
+went down. The minimum depths of the parameter table are therefore part of
+the bound, and no smaller proof size is used.
+
+The bn_npt_drain harness has 4 tags, a 128-byte buffer (8 beats at 128 bits)
+and NP_DEPTH 8. The link goes down once, and no completion arrives after it.
+Completions carry one beat. Under containment every read that bn_ord offers
+is refused, at most NP_DEPTH in all and with any gaps between them. The
+delivery count is the number of cycles in which bn_npt's output is ready and
+bn_npt still holds an owed completion, with its bound of 52 at this size. The
+refuse run proves that the refusal queue takes every refused read at once,
+because it holds NP_DEPTH entries, so local containment never waits on the
+requester side. The cover run reaches 24 counted cycles. bn_ord's completion
+queue and the transmit port between bn_npt and the requester are not in this
+harness, and the down_drain test times the whole delivery.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
 simulation, including the free-list invariants and the handshake bound.

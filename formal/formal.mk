@@ -1,7 +1,9 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 480
+# The two-clock run of bn_ord needs about 310 s of one core, so each run gets 900 s to
+# leave room on a busy machine.
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
 FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:order bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
