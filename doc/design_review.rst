@@ -9,8 +9,9 @@ finding below was shown with a failing case, and the plan was changed to fix
 it. A second review of the changed plan found the cases R-1 to R-6. The
 cases L-1 and L-2 were found later, while the held reset of the crossings was
 proved and built, and the cases T-1 to T-5 were found by top-level tests
-written from the specification and by the timing constraints. The design was
-changed to fix each of them. The Bernina-NTB
+written from the specification and by the timing constraints. The cases P-1
+to P-4 were found later by proofs, unit tests and the random test. The design
+was changed to fix each of them except P-4, which is open. The Bernina-NTB
 interface specification describes the design as fixed.
 
 The last column names the make target and the test or proof task that runs
@@ -299,3 +300,41 @@ that no test reaches yet is marked as not yet covered.
      - bn_tx reports each write it discards at its last beat, and bn_regs
        counts it in CNT_PEER_DROP.
      - make test-top: down_drain
+   * - P-1
+     - A reset that hits a held-reset handshake in progress makes the next
+       handshake take 18 cycles, and with two clocks a single reset takes
+       17 cycles of each clock, against the 16 the specification states.
+     - Bound missed
+     - A half leaves CLEAR as soon as it sees the other half outside STOP
+       with its reset low, and falls back on that reset. The write half
+       waits a fixed drain of 12 cycles after it stops or leaves reset
+       before it may run.
+     - make formal: bn_ord_hold single and one_clock (proofs), single_two
+       and two_clock (bounded at 48). make test-top: reset_mid,
+       reset_held_edge, stopped_clock
+   * - P-2
+     - At the smallest queue depths, a link down meets a full non-posted
+       queue toward the down side. The refusal queue of bn_npt_drain holds
+       two entries and waits behind synthesized completions, so reads are
+       refused past the local containment bound.
+     - Bound missed
+     - The refusal queue holds NP_DEPTH entries, and refusals and
+       synthesized completions take turns at TLP boundaries.
+     - make test-npt: refuse_during_flush. make formal: bn_npt_drain
+       refuse (proof). make DV_CONFIGS=min test-top: down_drain
+   * - P-3
+     - With a 128-bit data bus, a full completion buffer takes four beats
+       per 64-byte line, so it cannot drain within a delivery bound that
+       counts CBUF_BYTES / 64 cycles.
+     - Bound wrongly stated
+     - The specification states the delivery bound in beats of the
+       buffer, CBUF_BYTES × 8 / DATA_W.
+     - make test-top and make test-npt (a_delivery_bound assertion)
+   * - P-4
+     - The read half's clock stops through a whole reset of the write
+       half and then runs again without a reset of its own. The read half
+       still holds the write half's READY from before that reset and runs
+       on it once.
+     - Stale state
+     - Open.
+     - make formal: bn_ord_hold stopped_clock (a listed known issue)
