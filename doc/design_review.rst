@@ -336,5 +336,6 @@ that no test reaches yet is marked as not yet covered.
        still holds the write half's READY from before that reset and runs
        on it once.
      - Stale state
-     - Open.
+     - None yet. A stopped clock counts as in reset for the handshake of
+       the other half only, so this case is listed as a known issue.
      - make formal: bn_ord_hold stopped_clock (a listed known issue)
