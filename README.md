@@ -62,11 +62,11 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 
 ## Running
 
-CI runs `make lint test elab formal coverage mutants-npt` through `.ci/run`. The last run took
-14 minutes and 48 CPU-minutes on an 8-core machine that was also running a layout; it has not
-been timed on two cores. The tools are
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (Debian), Icarus
-Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
+CI runs `make lint test elab formal coverage mutants-npt` through `.ci/run`, which installs
+what Debian serves of the tools it uses, passes with an empty HOME and prints wall and CPU time
+per step. The last run took 20 minutes and 3,618 CPU-seconds (about 60 CPU-minutes) on an 8-core machine that was also running three layouts, so it needs at least 30 minutes on two cores and has not been timed there. The tools are Verilator 5.052, slang, Yosys with read_slang,
+SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at
+`$FLOW_HOME`.
 
 | Target | What it does |
 |---|---|
@@ -82,7 +82,8 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
 | `make units` | Cells and flops per unit instance, after `make synth` (outside CI) |
 | `make pnr` | The layout flow at both corners and the check of its reports (outside CI). `TOP_PARAMS` sets a reduced size, `SYN_DESIGN` lays out one unit alone |
-| `make gl-xcheck`, `make gl-test` | The synthesized netlist of the reduced top leaving reset from X in Icarus, and one top-level test on it (outside CI) |
+| `make gl-xcheck`, `make gl-test` | The synthesized netlist of the reduced top leaving reset from X in Icarus, and one top-level test on it in Verilator (outside CI) |
+| `make DV_CONFIGS=min test-top` | The link-down and flush tests at the smallest queue depths (outside CI) |
 
 ## Measured results
 
@@ -94,27 +95,62 @@ targets are the requirements' figures.
 | Back-to-back 256-byte posted writes, both directions at link payload rate, clocks 0.5% apart, TX backpressure | at least 99% of offered | 99.95% both directions | `make test` (perf) |
 | Posted write, header in to first beat out | at most 24 egress cycles | 22.2 (A to B), 20.5 (B to A) | `make test` (perf) |
 | 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.6% | `make test` (read_perf) |
-| Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 8.6% | `make test` (power) |
-| Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), ingress 5.5% and 5.3% | `make test` (power_mixed) |
-| L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (35 after the last completion), 44 and 35 under mixed load | `make test` (power, l1_reads, power_mixed) |
-| Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles | `make test` (down_drain) |
-| Top-level tests, four builds, with 12 random seeds | all pass | 87 passed, 0 failed, and 2 small-build random seeds failing as a listed known issue | `make test` (test-top) |
-| bn_npt unit tests | all pass | 62 passed, 0 failed | `make test` (test-npt) |
+| Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 8.6% (B egress) | `make test` (power) |
+| Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
+| L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
+| Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
+| Top-level tests, four builds, with 12 random seeds | all pass | 92 passed, 0 failed | `make test` (test-top) |
+| Random test, 20 more seeds (1000 to 1019) | all pass | 20 passed, 0 failed, on the testbench and RTL before the last bn_npt, bn_pm and handshake fixes | `make test-random SEEDS=20` |
+| bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.9% of lines (1,048 of 1,071), 99.0% of branches (2,299 of 2,322), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord and bn_npt | all pass | 12 passed, 2 runs failing as listed known issues (the held-reset handshake), bounded depths 26 to 60 and 2 unbounded proofs | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.9% of lines (1,078 of 1,101), 98.9% of branches (2,328 of 2,354), 25 of 25 cover points hit | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, the one-clock handshake (two runs), the posted order of bn_ord and the refusal of reads under containment. Bounded depths 34 to 54, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30 | every mutant killed or waived | 20 killed, 8 survived, 2 waived, before the last RTL fixes were merged | `make mutants` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement | `make synth` |
-| Layout of bn_regs at full size (36,630 cells after synthesis), both corners | every net routed, no DRC violation, no negative slack | not finished: after global route setup slack +489.9 ps and hold slack +40.3 ps (worst of both corners), detailed routing had not finished when these results were taken | `make pnr SYN_DESIGN=bn_regs` |
-| Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles after reset, on a netlist of the RTL before the last fixes | `make gl-xcheck` |
+| Mutants, all 30 | every mutant killed or waived | 21 killed, 6 survived, 2 waived, and one row whose line was gone, before the last bn_npt, bn_pm and handshake fixes. That row has left the table, and the row drawn in its place (m31) is killed | `make mutants`, `dv/mutants/run.sh m31` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 296,145 cells, 32 SRAM macros, 53,264 flops, worst setup slack +435.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
+| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs matched, 0 scoreboard errors, the same counts as the RTL at the same sizes | `make gl-test` |
+| Reduced top netlist from X in Icarus | every control output known after reset | failed, 2,305 unknown samples in 400 cycles, all after cycle 260 (see the known issues) | `make gl-xcheck` |
+| Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
+
+### Layout
+
+Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), whose port budgets
+are taken from the clock at one of the unit's own registers. bn_ord and bn_npt are laid out at a
+reduced size, because at full size they are past what the flow here routes in a session. The
+whole top has not been laid out, so the crossings and the top-level ports are timed only after
+synthesis.
+
+| Unit and size | Cells after synthesis | Result | Worst slack, slow corner (setup, hold) | Worst slack, fast corner (setup, hold) |
+|---|---|---|---|---|
+| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
+| bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
+| bn_tx, full size | 40,988 | @@TX@@ | | |
+| bn_rx, full size | 5,788 | @@RX@@ | | |
+| bn_regs, full size | 36,294 | @@REGS@@ | | |
+| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | @@NPT@@ | | |
+| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | @@ORD@@ | | |
+
+The runs took the constraints of the repository at the time they were started, and the unit
+constraints changed twice during them. bn_xlat and bn_regs ran with port budgets taken from the
+ideal clock edge and hold budgets of 5% of the period, which are stricter for hold and looser for
+input setup than the present ones. From clock tree synthesis on, bn_tx took its budgets from
+the clock at one of its registers with 5% hold budgets, and bn_rx ran with the present
+constraints. bn_pm ran with the present constraints throughout. bn_pm needed
+three attempts: the first, on the RTL before its outputs were registered, failed hold at its
+gated clock outputs, which now take no output delay, and the second ended 2 ps short of hold at
+the fast corner, which a 20 ps hold margin for bn_pm closed. bn_tx and bn_rx first failed clock
+tree synthesis, because the resizer reached its buffer limit repairing hold at ports against
+budgets from the ideal clock edge. bn_ord ran on the RTL before the last handshake fix.
 
 ### Cells and flops per unit
 
 `make units` maps the full-size design to generic Yosys gates without flattening and counts
 each unit instance, including its submodules. The last column counts the ASAP7 flops of the
-flattened `make synth` netlist by instance name. Both were run on the current RTL.
+flattened `make synth` netlist by instance name. Both were run on the RTL before the last
+bn_npt, bn_pm and handshake fixes, which add about 1,150 flops to each bn_npt for its deeper
+refusal queue.
 
 | Instance | Generic cells | Flops (bits) | ASAP7 flops |
 |---|---|---|---|
@@ -129,48 +165,51 @@ flattened `make synth` netlist by instance name. Both were run on the current RT
 
 ## Known issues
 
-Each line gives the open item and its reason. The block is not yet a release, because layout
-has not finished on any unit and the gate-level test has not run.
+Each line gives the open item and its reason. The block is not a release, because layout has
+not passed on every unit, the gate-level X check fails, and one known issue can act on stale
+state.
 
-- Layout: the whole top cannot be laid out here. Even the reduced top of `GL_TOP_PARAMS`
-  (128-bit data bus, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) synthesizes to
-  271,248 cells, because every ordering queue keeps a 512-byte TLP in flops, and the flow here
-  routes about 30,000 cells an hour. Only bn_regs has been taken into the flow at full size, and its detailed routing has not finished.
-  bn_rx, bn_xlat, bn_ord, bn_npt, bn_tx and bn_pm have not been laid out, so the crossings and
-  the top-level ports are timed only after synthesis (worst crossing 694 ps of its 2,220 ps).
-- Gate-level test: `make gl-test` has no result. Verilator had not finished reading the
-  271,248-cell netlist after 85 minutes. `make gl-xcheck` passed on the netlist of the RTL
-  before the fixes of this release and has not been rerun since.
-- Mutants: 8 of the 30 rows survive `make mutants` (m03, m11, m12, m13, m15, m24, m25, m29; the
-  reasons are in the test plan). m11 and m12 are proved equivalent with eqy, but the two
-  waivers are used by m20 and m21. The full run also takes about 26 minutes on two cores, so
-  only the bn_npt share runs in CI. The figure was measured before the last RTL fixes of this
-  release were merged and has not been rerun.
-- Formal: only tag ownership and the single-reset handshake are unbounded proofs. The ordering
-  properties of bn_ord and the drain bounds are bounded checks, no run wraps a sequence number
-  or fills a data queue, and the local containment bound of bn_ord lies beyond every depth, so
-  it is checked in simulation only (down_drain and the a_drain_bound assertion).
-- The held-reset handshake misses the specification's 16 cycles in two cases that the
-  handshake proof finds: a reset that hits a handshake in progress (18 cycles), and a single
-  reset with two clocks (17 cycles of each clock). Both runs are listed known issues of
-  `make formal`.
-- Random test, small build: seeds 107 and 108 see several completion timeout reports that the
-  reference model does not predict, on both sides, some time after a link goes down. The cause
-  has not been analysed and may lie in the testbench, which holds every completer while it
-  quiesces the ports before an event.
-- The random test lets the receive ports go idle before a link or reset event, so TLPs that
-  arrive in the cycle of the event are exercised only by the directed reset and link tests, and
-  it checks the order of MSI-X behind writes only until the first event.
-- The refusal queue of bn_npt_drain holds two entries and waits behind synthesized completions.
-  At smaller queue depths than the defaults, reads queued toward a side whose link went down
-  were refused past the local containment bound, because the queued completions of 40 flushed
-  reads went first. At the default depths the down_drain test meets the bound.
-- Flops: the full-size netlist holds 97,130 flops, against 98,126 before bn_tx kept one
-  header per TLP. Cutting the posted and completion header queues to their minimum (4 and 6)
-  brought it to 93,198 but broke the local containment bound, so those depths stay at 8.
-- The bn_npt property checker is not bound in the bn_npt unit testbench, because its
-  a_tag_returns assertion fails in the 128-tag chaos test and has not been analysed.
-- bn_tx presents a first beat only on a channel that was ready in the previous cycle, so a
-  controller that pulses ready for single cycles gets less than full rate.
-- x_l1_permit and x_wake leave through about 25 logic levels from bn_tx's arbiter state without
-  an output register. Synthesis shows +490 ps of slack on them before placement.
+- Layout: @@LAYOUT_ISSUE@@
+- Gate-level X check: `make gl-xcheck` fails on the reduced top netlist with 2,305 unknown
+  control samples. In both bn_npt instances four bits of one tag's age counter stay unknown
+  through reset, although the RTL resets them, because their synthesized next-state logic reduces
+  to `age & ~age` while reset is asserted. The value is 0 in silicon but unknown in a four-state
+  simulator. The first timer ticks after reset carry it into the tag state when the post-reset
+  quarantine ends, at about cycle 260, and from there into l1_permit, err_valid and msix_valid of
+  both sides. It has not been fixed.
+- Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
+  reduced top. The routed netlists have not been simulated.
+- Held-reset handshake: a read half whose clock stops for the whole of a write-half reset, and
+  then runs again without a reset of its own, runs once on the write half's READY from before
+  that reset (`bn_ord_hold_stopped_clock`, a listed known issue of `make formal`). The two-clock
+  handshake runs are bounded at 48 steps, which does not reach every worst case.
+- Formal: neither link-down drain bound is proved. PDR did not close on either in 40 minutes,
+  and bounded checks cannot reach them within the time limit, so they are checked in simulation
+  (a_drain_bound, a_delivery_bound, down_drain). Only tag ownership, the one-clock handshake, the
+  posted order of bn_ord and the refusal of reads under containment are unbounded proofs. NP and
+  Cpl order and the posted wait bound are bounded checks (36 steps in one clock, 52 with two),
+  and no run wraps a data pointer, a crossing count or the posted sequence number. The two-clock
+  run of bn_ord needs about 310 s of one core.
+- The refusal queue of bn_npt_drain holds NP_DEPTH entries on the argument that the peer's
+  ingress sees the link down before released non-posted slots return to it, a margin of two to
+  three cycles through synchronizers. No test admits reads in that window with the requester's
+  transmit port stalled.
+- Mutants: 6 rows survive the last full `make mutants` run (m03, m11, m12, m15, m25, m29). m03,
+  m11, m12 and m15 are shown equivalent by SymbiYosys miters run outside the repository, and m29
+  is rejected by slang and equivalent in Verilator, but the two waivers are used by m20 and m21.
+  m25 is reached only when the completion holding buffer runs empty in mid-TLP, which no test
+  has produced. The full table therefore fails and only the bn_npt share runs in CI. The full run
+  predates the last bn_npt, bn_pm and handshake fixes.
+- CI time: with the whole mutant table, CI needs about 71 CPU-minutes, at least 35 minutes on two
+  cores, over the half hour. Top-level mutant builds (about 85 CPU-s each) and the four test
+  builds take most of it. The CI of the README's command has not been timed on two cores.
+- The random test empties both receive queues before each link or reset event, so an event never
+  meets a long queue at a receive port. Its reference model takes the read quarantine after a
+  reset from the design's quarantine outputs instead of computing it from CPL_TIMEOUT_RESET.
+- The build at the smallest queue depths runs outside CI.
+- Flops: the full-size netlist held 97,130 flops before the refusal queues grew. Cutting the
+  posted and completion header queues to their minimum (4 and 6) brought it to 93,198 but broke
+  the local containment bound at that time, so those depths stay at 8.
+- bn_tx presents a first beat only on a channel that was ready in the previous cycle, as the
+  specification states, so a controller that pulses ready for single cycles gets less than full
+  rate.
