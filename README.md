@@ -126,11 +126,11 @@ synthesis.
 |---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
-| bn_tx, full size | 40,988 | @@TX@@ | | |
-| bn_rx, full size | 5,788 | @@RX@@ | | |
-| bn_regs, full size | 36,294 | @@REGS@@ | | |
-| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | @@NPT@@ | | |
-| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | @@ORD@@ | | |
+| bn_tx, full size | 40,988 | not finished: detailed routing done, the final steps were still running when this was written | not read | not read |
+| bn_rx, full size | 5,788 | not finished: in detailed routing when this was written | not read | not read |
+| bn_regs, full size | 36,294 | not finished: in detailed routing when this was written | not read | not read |
+| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | not finished: in global routing when this was written | not read | not read |
+| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | not finished: in placement when this was written | not read | not read |
 
 The runs took the constraints of the repository at the time they were started, and the unit
 constraints changed twice during them. bn_xlat and bn_regs ran with port budgets taken from the
@@ -169,7 +169,12 @@ Each line gives the open item and its reason. The block is not a release, becaus
 not passed on every unit, the gate-level X check fails, and one known issue can act on stale
 state.
 
-- Layout: @@LAYOUT_ISSUE@@
+- Layout: bn_pm and bn_xlat pass at full size. bn_tx, bn_rx and bn_regs at full size, and bn_npt and
+  bn_ord at reduced sizes, had not finished when this was written (see the layout table). The
+  whole top has not been laid out, so the crossings and the top-level ports are timed only after
+  synthesis. Even the reduced top of `GL_TOP_PARAMS` synthesizes to 296,145 cells, because
+  every ordering queue keeps a 512-byte TLP in flops, and the flow here routes about 30,000
+  cells an hour.
 - Gate-level X check: `make gl-xcheck` fails on the reduced top netlist with 2,305 unknown
   control samples. In both bn_npt instances four bits of one tag's age counter stay unknown
   through reset, although the RTL resets them, because their synthesized next-state logic reduces
