@@ -33,7 +33,7 @@ units:
 # Run the whole layout flow at both corners, then check the result
 # This stays outside CI and takes hours. TOP_PARAMS builds a reduced size from the same
 # config and constraints, and SYN_DESIGN lays out a one-clock unit alone (bn_regs, say).
-# Even the reduced top of GL_TOP_PARAMS synthesizes to about 270,000 cells, because every
+# Even the reduced top of GL_TOP_PARAMS synthesizes to about 296,000 cells, because every
 # ordering queue keeps a 512-byte TLP in flops.
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
