@@ -126,11 +126,11 @@ synthesis.
 |---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
-| bn_tx, full size | 40,988 | not finished: detailed routing done, the final steps were still running when this was written | not read | not read |
-| bn_rx, full size | 5,788 | not finished: in detailed routing when this was written | not read | not read |
-| bn_regs, full size | 36,294 | not finished: in detailed routing when this was written | not read | not read |
+| bn_tx, full size | 40,988 | not finished: detailed routing was killed when the machine ran out of memory | +180.8 ps, +0.0 ps after global routing | not read |
+| bn_rx, full size | 5,788 | not finished: in detailed routing when this was written | +416.8 ps, +28.8 ps after global routing | not read |
+| bn_regs, full size | 36,294 | not finished: in detailed routing when this was written | +545.1 ps, +40.7 ps after global routing | not read |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | not finished: in global routing when this was written | not read | not read |
-| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | not finished: in placement when this was written | not read | not read |
+| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | not finished: stopped in placement to free memory for the other runs | not read | not read |
 
 The runs took the constraints of the repository at the time they were started, and the unit
 constraints changed twice during them. bn_xlat and bn_regs ran with port budgets taken from the
