@@ -476,13 +476,10 @@ highest id.
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           21 killed, 6 survived, 2 waived, and m08 line gone, before m31 was drawn
-run.sh m31          The new row                           killed by small/reset_first/reset_held_edge
+make mutants        All 30 rows                           22 killed, 6 survived, 2 waived
 =================== ===================================== ==========================================================
 
-The full run was taken before the last fixes of bn_npt_drain, bn_pm and the
-held-reset handshake were merged and has not been rerun since. The survivors
-of that run, and why each is still alive:
+The survivors of the last full run, and why each is still alive:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason
