@@ -133,16 +133,16 @@ synthesis.
 | bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | not finished: stopped in placement to free memory for the other runs | not read | not read |
 
 The runs took the constraints of the repository at the time they were started, and the unit
-constraints changed twice during them. bn_xlat and bn_regs ran with port budgets taken from the
-ideal clock edge and hold budgets of 5% of the period, which are stricter for hold and looser for
-input setup than the present ones. From clock tree synthesis on, bn_tx took its budgets from
-the clock at one of its registers with 5% hold budgets, and bn_rx ran with the present
-constraints. bn_pm ran with the present constraints throughout. bn_pm needed
-three attempts: the first, on the RTL before its outputs were registered, failed hold at its
-gated clock outputs, which now take no output delay, and the second ended 2 ps short of hold at
-the fast corner, which a 20 ps hold margin for bn_pm closed. bn_tx and bn_rx first failed clock
-tree synthesis, because the resizer reached its buffer limit repairing hold at ports against
-budgets from the ideal clock edge. bn_ord ran on the RTL before the last handshake fix.
+constraints changed during them. bn_xlat and bn_regs ran with port budgets taken from the ideal
+clock edge and hold budgets of 5% of the period, which are stricter for hold and looser for input
+setup than the present ones. bn_pm, bn_npt and, from clock tree synthesis on, bn_tx took their
+budgets from the clock at one of their registers with 5% hold budgets. bn_rx ran with the present
+constraints from clock tree synthesis on. bn_pm needed three attempts: the first, on the RTL
+before its outputs were registered, failed hold at its gated clock outputs, which now take no
+output delay, and the second ended 2 ps short of hold at the fast corner, which a 20 ps hold
+margin for bn_pm closed. bn_tx and bn_rx first failed clock tree synthesis, because the resizer
+reached its buffer limit repairing hold at ports against budgets from the ideal clock edge and
+then against 5% hold budgets. bn_ord ran on the RTL before the last handshake fix.
 
 ### Cells and flops per unit
 
