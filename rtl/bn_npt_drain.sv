@@ -155,6 +155,21 @@ module bn_npt_drain
     return (ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : ptr + OUT_PTR_W'(1);
   endfunction
 
+  function automatic logic [REFUSE_IDX_W-1:0] refuse_next(input logic [REFUSE_IDX_W-1:0] ptr);
+    return (ptr == REFUSE_IDX_W'(REFUSE_DEPTH - 1)) ? '0 : ptr + REFUSE_IDX_W'(1);
+  endfunction
+
+  // Note the requester leaving
+  assign rise = requester_down && !req_down_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      req_down_q <= 1'b0;
+    end else begin
+      req_down_q <= requester_down;
+    end
+  end
+
   // Refused reads, dropped when their requester leaves
   // The queue holds a whole non-posted queue of refusals, so a link down refuses every queued
   // read without waiting for the completions ahead of them to reach the requester.
@@ -293,21 +308,6 @@ module bn_npt_drain
       end
     end
   end
-
-  // Note the requester leaving
-  assign rise = requester_down && !req_down_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      req_down_q <= 1'b0;
-    end else begin
-      req_down_q <= requester_down;
-    end
-  end
-
-  function automatic logic [REFUSE_IDX_W-1:0] refuse_next(input logic [REFUSE_IDX_W-1:0] ptr);
-    return (ptr == REFUSE_IDX_W'(REFUSE_DEPTH - 1)) ? '0 : ptr + REFUSE_IDX_W'(1);
-  endfunction
 
   // Alternate refusals with the other completions at TLP boundaries
   assign refuse_first = refuse_valid && (refuse_turn_q || !(synth_eligible || prefetch_valid));
