@@ -79,6 +79,8 @@ module bn_npt_tags
   localparam int unsigned BEATS_PER_CHUNK = LINE_BYTES * 8 / DATA_W;
   localparam int unsigned CHUNK_SHIFT = $clog2(BEATS_PER_CHUNK);
 
+  typedef logic [AGE_W-1:0] age_t;
+
   typedef enum logic [2:0] {
     TAG_FREE,
     TAG_BUSY,
@@ -92,7 +94,6 @@ module bn_npt_tags
   tag_state_e                  state_q          [NUM_TAGS];
   logic                        orphan_q         [NUM_TAGS];
   logic                        cause_ur_q       [NUM_TAGS];
-  logic       [     AGE_W-1:0] age_q            [NUM_TAGS];
   logic       [    BCNT_W-1:0] bytes_q          [NUM_TAGS];
   logic       [LINE_CNT_W-1:0] lines_q          [NUM_TAGS];
   logic       [ HDR_CNT_W-1:0] hdrs_q           [NUM_TAGS];
@@ -101,6 +102,11 @@ module bn_npt_tags
   logic       [           6:0] end_lo_q         [NUM_TAGS];
   logic       [           2:0] tc_q             [NUM_TAGS];
   logic       [           2:0] attr_q           [NUM_TAGS];
+
+  // Tag ages, kept as a packed array outside the tag arrays
+  age_t       [  NUM_TAGS-1:0] age_q;
+  logic       [  NUM_TAGS-1:0] age_step;
+  logic       [  NUM_TAGS-1:0] age_clear;
 
   // Free list and synthesized-completion queue
   logic       [     TAG_W-1:0] free_list_q      [NUM_TAGS];
@@ -261,7 +267,6 @@ module bn_npt_tags
         state_q[index] <= TAG_QUAR;
         orphan_q[index] <= 1'b0;
         cause_ur_q[index] <= 1'b0;
-        age_q[index] <= '0;
         bytes_q[index] <= '0;
         lines_q[index] <= '0;
         hdrs_q[index] <= '0;
@@ -273,12 +278,6 @@ module bn_npt_tags
       end
     end else begin
       for (int index = 0; index < NUM_TAGS; index++) begin
-        // Advance ages on the common tick
-        if (tick && (state_q[index] == TAG_BUSY || state_q[index] == TAG_QUAR) &&
-            age_q[index] != AGE_W'(AGE_LIMIT)) begin
-          age_q[index] <= age_q[index] + AGE_W'(1);
-        end
-
         // Orphan every outstanding tag while the requester is away
         if (requester_down && (state_q[index] == TAG_BUSY || state_q[index] == TAG_PEND ||
                                state_q[index] == TAG_OWED)) begin
@@ -290,7 +289,6 @@ module bn_npt_tags
             if (grant && free_list_q[free_head_q[TAG_W-1:0]] == TAG_W'(index)) begin
               state_q[index] <= TAG_BUSY;
               orphan_q[index] <= requester_down;
-              age_q[index] <= '0;
               bytes_q[index] <= req_bytes;
               lines_q[index] <= need_lines;
               hdrs_q[index] <= need_hdrs;
@@ -331,7 +329,6 @@ module bn_npt_tags
             if ((synth_drop_valid && synth_drop_tag == TAG_W'(index)) ||
                 (synth_sent_valid && synth_sent_tag == TAG_W'(index))) begin
               state_q[index] <= TAG_QUAR;
-              age_q[index]   <= '0;
             end
           end
           TAG_QUAR: begin
@@ -346,6 +343,37 @@ module bn_npt_tags
           end
           default: state_q[index] <= TAG_QUAR;
         endcase
+      end
+    end
+  end
+
+  // Advance ages on the common tick, and clear them when a tag is granted or enters quarantine
+  always_comb begin
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      age_step[index] = tick && (state_q[index] == TAG_BUSY || state_q[index] == TAG_QUAR) &&
+                        age_q[index] != AGE_W'(AGE_LIMIT);
+      age_clear[index] = (state_q[index] == TAG_FREE && grant &&
+                          free_list_q[free_head_q[TAG_W-1:0]] == TAG_W'(index)) ||
+                         (state_q[index] == TAG_OWED &&
+                          ((synth_drop_valid && synth_drop_tag == TAG_W'(index)) ||
+                           (synth_sent_valid && synth_sent_tag == TAG_W'(index))));
+    end
+  end
+
+  // Reset the ages ahead of the counter logic
+  // Inside the tag arrays, synthesis folded the reset into the arrays' write enables and the
+  // increment, and the netlist then held some age bits unknown through reset in a four-state
+  // simulator, so the ages keep a register of their own.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      age_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_TAGS; index++) begin
+        if (age_clear[index]) begin
+          age_q[index] <= '0;
+        end else if (age_step[index]) begin
+          age_q[index] <= age_q[index] + AGE_W'(1);
+        end
       end
     end
   end
