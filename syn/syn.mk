@@ -64,7 +64,9 @@ GL_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_MODELS = dv/gl/fakeram7_models.v
 GL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GL_LIBS)/asap7sc7p5t_$(group)_RVT_TT_nldm_2*.lib*))
-GL_TB_NAMES := DATA_W NUM_TAGS NUM_SEGS NUM_RIDS CPL_TIMEOUT_RESET
+# The testbench passes its queue depths to bn_top, so the netlist takes them as parameters too
+GL_TB_NAMES := DATA_W NUM_TAGS NUM_SEGS NUM_RIDS P_HDR_DEPTH P_DATA_BEATS NP_DEPTH CPL_HDR_DEPTH \
+  CPL_DATA_BEATS CPL_TIMEOUT_RESET
 GL_RUN ?= posted:11:posted
 gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
   [ "$$1" = $(1) ] && echo $$2; shift 2; done)
