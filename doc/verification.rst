@@ -434,19 +434,37 @@ Gate-level runs
 
 Two checks run outside CI on the synthesized netlist of the reduced top, whose
 sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
-``make synth`` run of those sizes.
+``make synth`` run of those sizes, for example
+``make synth TOP_PARAMS="$GL_TOP_PARAMS"`` in the same build folder. That
+synthesis takes about 20 minutes and 1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
 models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
 cycles from an unknown state and then released, and the 12 control outputs of
 each side are sampled before every rising edge for 400 cycles. The check
-passes when no sample is unknown.
+passes when no sample is unknown. The build and run take about 3 minutes and
+3 GB.
 
 ``make gl-test`` writes plain cell models from the Liberty functions and
 flattens the netlist onto them with Yosys. The clock gates and memory macros
-stay as instances. It then runs one top-level test (GL_RUN, posted by default)
-in Verilator against the same reference model as the RTL runs. The build
-takes about 12 minutes and 4 GB, most of it in flattening and Verilator.
+stay as instances. The netlist takes the testbench's sizes, queue depths
+included, as parameters at the values it was synthesized with. It then runs
+one top-level test (GL_RUN, posted by default) in Verilator against the same
+reference model as the RTL runs. The build takes about 12 minutes and 4 GB,
+most of it in flattening and Verilator.
+
+A register array that is reset in a loop can be mapped by synthesis to a
+memory whose reset is one of its write ports. Each flop then takes its reset
+only under its write enable, and the gates built from that can keep an unknown
+value through reset in a four-state simulator, although they give 0 in
+silicon. The tag ages of bn_npt_tags failed the X check this way (the next
+state of some age bits reduced to ``age & ~age`` under reset), so they are
+now a packed register of their own with reset ahead of the counter. The
+present reduced netlist still has 2,102 flops that take their reset under
+their enable, 1,902 of them in such arrays (the other tag fields, the drain
+queues of bn_npt and queues of bn_ord). They pass the check, but a later
+netlist can bring the same failure back on one of them, so run the X check
+after every change that reaches synthesis.
 
 Mutants
 =======

@@ -109,9 +109,9 @@ targets are the requirements' figures.
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 18 minutes with 2 jobs, reusing the unmutated results of `make test` | `make mutants` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 296,145 cells, 32 SRAM macros, 53,264 flops, worst setup slack +435.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
-| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs matched, 0 scoreboard errors, the same counts as the RTL at the same sizes | `make gl-test` |
-| Reduced top netlist from X in Icarus | every control output known after reset | failed, 2,305 unknown samples in 400 cycles, all after cycle 260 (see the known issues) | `make gl-xcheck` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 298,868 cells, 32 SRAM macros, 53,904 flops, worst setup slack +589.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
+| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations (not compared with an RTL run at the same sizes) | `make gl-test` |
+| Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles | `make gl-xcheck` |
 | Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
 
 ### Layout
@@ -166,8 +166,7 @@ refusal queue.
 ## Known issues
 
 Each line gives the open item and its reason. The block is not a release, because layout has
-not passed on every unit, the gate-level X check fails, and one known issue can act on stale
-state.
+not passed on every unit and one known issue can act on stale state.
 
 - Layout: bn_pm and bn_xlat pass at full size. bn_tx, bn_rx and bn_regs at full size, and bn_npt and
   bn_ord at reduced sizes, had not finished when this was written (see the layout table). The
@@ -175,13 +174,11 @@ state.
   synthesis. Even the reduced top of `GL_TOP_PARAMS` synthesizes to 296,145 cells, because
   every ordering queue keeps a 512-byte TLP in flops, and the flow here routes about 30,000
   cells an hour.
-- Gate-level X check: `make gl-xcheck` fails on the reduced top netlist with 2,305 unknown
-  control samples. In both bn_npt instances four bits of one tag's age counter stay unknown
-  through reset, although the RTL resets them, because their synthesized next-state logic reduces
-  to `age & ~age` while reset is asserted. The value is 0 in silicon but unknown in a four-state
-  simulator. The first timer ticks after reset carry it into the tag state when the post-reset
-  quarantine ends, at about cycle 260, and from there into l1_permit, err_valid and msix_valid of
-  both sides. It has not been fixed.
+- Gate-level X check: `make gl-xcheck` passes on the present reduced top netlist, but 2,102 of
+  its flops take their reset only under their enable, most of them because synthesis maps a
+  register array reset in a loop to a memory with reset as a write port. The tag ages failed the
+  check in that form and were moved out of the tag arrays. The others pass today, but any later
+  netlist can hold one of them unknown through reset in a four-state simulator.
 - Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
   reduced top. The routed netlists have not been simulated.
 - Held-reset handshake: a read half whose clock stops for the whole of a write-half reset, and
