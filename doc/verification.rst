@@ -434,9 +434,9 @@ Gate-level runs
 
 Two checks run outside CI on the synthesized netlist of the reduced top, whose
 sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
-``make synth`` run of those sizes, for example
-``make synth TOP_PARAMS="$GL_TOP_PARAMS"`` in the same build folder. That
-synthesis takes about 20 minutes and 1.5 GB.
+``make synth`` run of those sizes, or run ``make synth
+'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. That synthesis
+takes about 20 minutes and 1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
 models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
@@ -450,7 +450,7 @@ flattens the netlist onto them with Yosys. The clock gates and memory macros
 stay as instances. The netlist takes the testbench's sizes, queue depths
 included, as parameters at the values it was synthesized with. It then runs
 one top-level test (GL_RUN, posted by default) in Verilator against the same
-reference model as the RTL runs. The build takes about 12 minutes and 4 GB,
+reference model as the RTL runs. The build takes 12 to 20 minutes and 4 GB,
 most of it in flattening and Verilator.
 
 A register array that is reset in a loop can be mapped by synthesis to a
