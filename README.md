@@ -174,10 +174,11 @@ not passed on every unit and one known issue can act on stale state.
   synthesis. Even the reduced top of `GL_TOP_PARAMS` synthesizes to 296,145 cells, because
   every ordering queue keeps a 512-byte TLP in flops, and the flow here routes about 30,000
   cells an hour.
-- Gate-level X check: `make gl-xcheck` passes on the present reduced top netlist, but 2,102 of
-  its flops take their reset only under their enable, most of them because synthesis maps a
-  register array reset in a loop to a memory with reset as a write port. The tag ages failed the
-  check in that form and were moved out of the tag arrays. The others pass today, but any later
+- Gate-level X check: `make gl-xcheck` passes on the present reduced top netlist, but 1,902 of
+  its flops sit in register arrays reset in a loop (the other tag fields and the drain queues of
+  bn_npt, and queues of bn_ord). Synthesis maps such an array to a memory with reset as a write
+  port, so each flop takes its reset only under its write enable. The tag ages failed the check
+  in that form and were moved out of the tag arrays. The others pass today, but any later
   netlist can hold one of them unknown through reset in a four-state simulator.
 - Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
   reduced top. The routed netlists have not been simulated.
