@@ -458,13 +458,14 @@ memory whose reset is one of its write ports. Each flop then takes its reset
 only under its write enable, and the gates built from that can keep an unknown
 value through reset in a four-state simulator, although they give 0 in
 silicon. The tag ages of bn_npt_tags failed the X check this way (the next
-state of some age bits reduced to ``age & ~age`` under reset), so they are
-now a packed register of their own with reset ahead of the counter. A Yosys
+state of some age bits reduced to ``age & ~age`` under reset), so they are now
+a packed register of their own with reset ahead of the counter. A Yosys
 equivalence run (equiv_induct, not kept in the repository) showed the new
-bn_npt_tags equal to the old one at 4 and 8 tags. The present reduced netlist still has 1,902 flops in such arrays (the other tag
-fields, the drain queues of bn_npt and queues of bn_ord). They pass the check,
-but a later netlist can bring the same failure back on one of them, so run the
-X check after every change that reaches synthesis.
+bn_npt_tags equal to the old one at 4 and 8 tags. The present reduced netlist
+still has 1,902 flops in such arrays (the other tag fields, the drain queues
+of bn_npt and queues of bn_ord). They pass the check, but a later netlist can
+bring the same failure back on one of them, so run the X check after every
+change that reaches synthesis.
 
 Mutants
 =======
