@@ -1344,6 +1344,14 @@ can start later than the other, and a controller that stops ``x_clk`` while
 it holds ``x_rst_n`` low. The halves in y's domain stay held until ``x_clk``
 runs and x's halves have completed the handshake.
 
+A reset of x is seen in y's domain even if it begins and ends while ``y_clk``
+is stopped. Each half catches the other domain's internal reset in a reset
+synchronizer that asserts at once and is released on the second rising edge
+of its own clock. When ``y_clk`` returns, y's halves therefore act at their
+first edge as if x's reset had just asserted. A read half finishes the TLP it
+has started and starts no other, and both halves wait for a new handshake.
+The state that x's halves showed before that reset never releases them.
+
 The read half in y's domain enters its held state only at a TLP boundary, once
 it has handed the TLP from x that it had started to y's transmit unit, and
 that TLP drains only as fast as y's port takes it. The handshake ends within

@@ -1,6 +1,7 @@
 [tasks]
 cover
 cover_two
+cover_stopped
 single
 one_clock
 single_two
@@ -13,6 +14,9 @@ cover: depth 40
 cover_two: mode cover
 cover_two: depth 40
 cover_two: multiclock on
+cover_stopped: mode cover
+cover_stopped: depth 64
+cover_stopped: multiclock on
 single: mode prove
 single: depth 20
 one_clock: mode prove
@@ -30,6 +34,7 @@ stopped_clock: multiclock on
 [engines]
 cover: smtbmc yices
 cover_two: smtbmc yices
+cover_stopped: smtbmc yices
 single: smtbmc yices
 one_clock: smtbmc yices
 single_two: abc bmc3
@@ -37,13 +42,14 @@ two_clock: abc bmc3
 stopped_clock: abc bmc3
 
 [script]
-cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-cover_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-single: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
-stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv
+cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+cover_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+single: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+cover_stopped: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 prep -top bn_ord_hold_fv
 # Step the harness's sampling register on every solver step
 formalff -clk2ff w:step_clk %co1 c:* %i
@@ -53,3 +59,4 @@ bn_ord_hold_fv.sv
 bn_fv_clocks.svh
 rtl/bn_ord_hold.sv ../rtl/bn_ord_hold.sv
 rtl/bn_sync.sv ../rtl/bn_sync.sv
+rtl/bn_rst_sync.sv ../rtl/bn_rst_sync.sv

@@ -120,10 +120,11 @@ module bn_ord_hold_fv #(
   logic wr_run;
   logic rd_run;
 
-  // Stop requests and clears take part in no property
-  /* verilator lint_off UNUSEDSIGNAL */
   logic wr_stopping;
   logic rd_stopping;
+
+  // Clears take part in no property
+  /* verilator lint_off UNUSEDSIGNAL */
   logic wr_clear;
   logic rd_clear;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -131,27 +132,29 @@ module bn_ord_hold_fv #(
   bn_ord_hold #(
       .DRAIN(12)
   ) u_hold_wr (
-      .clk       (wr_clk),
-      .rst       (wr_rst),
-      .boundary  (1'b1),
-      .peer_state(rd_state),
-      .peer_rst  (rd_rst_in_wr),
-      .state     (wr_state),
-      .run       (wr_run),
-      .stopping  (wr_stopping),
-      .clear     (wr_clear)
+      .clk           (wr_clk),
+      .rst           (wr_rst),
+      .boundary      (1'b1),
+      .peer_state    (rd_state),
+      .peer_rst      (rd_rst_in_wr),
+      .peer_rst_async(rd_rst),
+      .state         (wr_state),
+      .run           (wr_run),
+      .stopping      (wr_stopping),
+      .clear         (wr_clear)
   );
 
   bn_ord_hold u_hold_rd (
-      .clk       (rd_clk),
-      .rst       (rd_rst),
-      .boundary  (any_boundary),
-      .peer_state(wr_state),
-      .peer_rst  (wr_rst_in_rd),
-      .state     (rd_state),
-      .run       (rd_run),
-      .stopping  (rd_stopping),
-      .clear     (rd_clear)
+      .clk           (rd_clk),
+      .rst           (rd_rst),
+      .boundary      (any_boundary),
+      .peer_state    (wr_state),
+      .peer_rst      (wr_rst_in_rd),
+      .peer_rst_async(wr_rst),
+      .state         (rd_state),
+      .run           (rd_run),
+      .stopping      (rd_stopping),
+      .clear         (rd_clear)
   );
 
   // Sample the other half's reset at three edges of each clock
@@ -164,6 +167,40 @@ module bn_ord_hold_fv #(
 
   always_ff @(posedge rd_clk) begin
     wr_rst_at_rd_q <= {wr_rst_at_rd_q[1:0], wr_rst};
+  end
+
+  // Note, for each half, whether the other half was in reset in any solver
+  // step since this half's last edge, and carry that through two more edges as
+  // the state synchronizer carries the value sampled at the first. A reset
+  // that starts and ends while a clock is stopped shows only here.
+  /* verilator lint_off PROCASSINIT */
+  logic [1:0] window_q = 2'b11;
+  /* verilator lint_on PROCASSINIT */
+  logic [1:0] window_d;
+  logic wr_rst_window_q;
+  logic rd_rst_window_q;
+  logic wr_rst_window_d;
+  logic rd_rst_window_d;
+  logic [2:0] wr_rst_near_rd_q;
+  logic [2:0] rd_rst_near_wr_q;
+
+  assign {wr_rst_window_q, rd_rst_window_q} = window_q;
+  assign wr_rst_window_d = (!rd_edge && wr_rst_window_q) || wr_rst;
+  assign rd_rst_window_d = (!wr_edge && rd_rst_window_q) || rd_rst;
+  assign window_d = {wr_rst_window_d, rd_rst_window_d};
+
+  always_ff @(posedge step_clk) window_q <= window_d;
+
+  always_ff @(posedge rd_clk) begin
+    wr_rst_near_rd_q <= {
+      wr_rst_near_rd_q[1] || wr_rst_window_d, wr_rst_near_rd_q[0] || wr_rst_window_d, wr_rst
+    };
+  end
+
+  always_ff @(posedge wr_clk) begin
+    rd_rst_near_wr_q <= {
+      rd_rst_near_wr_q[1] || rd_rst_window_d, rd_rst_near_wr_q[0] || rd_rst_window_d, rd_rst
+    };
   end
 
   // Track, for each half, whether the other half has passed through CLEAR out
@@ -222,6 +259,23 @@ module bn_ord_hold_fv #(
     end
   end
 
+  // With two clocks, a half runs again only if the other half has not been in
+  // reset from the step its synchronizer sampled the value it acts on. A half
+  // that runs stops starting TLPs at its first edge after any reset of the
+  // other half, even one that ended while its clock was stopped.
+  if (!ONE_CLOCK) begin : g_no_stale
+    logic started_both;
+
+    assign started_both = (wr_start_q == 2'd3) && (rd_start_q == 2'd3);
+
+    always_comb begin
+      if (started_both && wr_run && !wr_run_step_q) assert (!rd_rst_near_wr_q[2]);
+      if (started_both && rd_run && !rd_run_step_q) assert (!wr_rst_near_rd_q[2]);
+      if (started_both && wr_run && rd_rst_window_d) assert (wr_stopping);
+      if (started_both && rd_run && wr_rst_window_d) assert (rd_stopping);
+    end
+  end
+
   // Count the cycles of each clock after the later of the reset release and
   // the read half leaving its running state. A read half that runs again while
   // the write half is stopped must stop once more, at a TLP boundary. The
@@ -236,7 +290,7 @@ module bn_ord_hold_fv #(
   logic [COUNT_W-1:0] hold_rd_q;
 
   assign handshake = wr_rst || rd_rst || !wr_run || !rd_run;
-  assign counting = handshake && !wr_rst && !rd_rst && (rd_stopped_q || !rd_run);
+  assign counting  = handshake && !wr_rst && !rd_rst && (rd_stopped_q || !rd_run);
 
   always_ff @(posedge rd_clk) begin
     if (!handshake || (rd_run && wr_state == STOP)) begin
@@ -306,10 +360,14 @@ module bn_ord_hold_fv #(
   end
 
   // The end of the start handshake, and with one clock a reset of each half
-  // after the start followed by the end of its handshake
+  // after the start followed by the end of its handshake. With a clock free to
+  // stop, a whole reset of one half between two edges of the other, while the
+  // other runs or is ready, followed by the end of the handshake.
   if (COVER) begin : g_cover
     logic wr_again_q;
     logic rd_again_q;
+    logic wr_unseen_q;
+    logic rd_unseen_q;
 
     always_ff @(posedge rd_clk) begin
       if (!started) begin
@@ -321,12 +379,34 @@ module bn_ord_hold_fv #(
       end
     end
 
+    always_ff @(posedge rd_clk) begin
+      if (!started) begin
+        wr_unseen_q <= 1'b0;
+      end else if (wr_rst_window_d && !wr_rst && (rd_run || rd_state == READY)) begin
+        wr_unseen_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge wr_clk) begin
+      if (!started) begin
+        rd_unseen_q <= 1'b0;
+      end else if (rd_rst_window_d && !rd_rst && (wr_run || wr_state == READY)) begin
+        rd_unseen_q <= 1'b1;
+      end
+    end
+
     always_comb begin
       cover (started && !handshake);
       if (ONE_CLOCK) begin
         cover (wr_again_q && !rd_again_q && !handshake);
         cover (rd_again_q && !wr_again_q && !handshake);
         cover (wr_again_q && rd_again_q && !handshake);
+      end
+      if (!ONE_CLOCK && !CLOCK_FAIR) begin
+        cover (started && wr_unseen_q);
+        cover (started && rd_unseen_q);
+        cover (started && wr_unseen_q && !handshake);
+        cover (started && rd_unseen_q && !handshake);
       end
     end
   end

@@ -110,27 +110,29 @@ module bn_ord
   bn_ord_hold #(
       .DRAIN(12)
   ) u_hold_wr (
-      .clk       (wr_clk),
-      .rst       (wr_rst),
-      .boundary  (1'b1),
-      .peer_state(rd_state),
-      .peer_rst  (wr_peer_rst),
-      .state     (wr_state),
-      .run       (wr_run),
-      .stopping  (wr_stopping),
-      .clear     (wr_clear)
+      .clk           (wr_clk),
+      .rst           (wr_rst),
+      .boundary      (1'b1),
+      .peer_state    (rd_state),
+      .peer_rst      (wr_peer_rst),
+      .peer_rst_async(rd_rst),
+      .state         (wr_state),
+      .run           (wr_run),
+      .stopping      (wr_stopping),
+      .clear         (wr_clear)
   );
 
   bn_ord_hold u_hold_rd (
-      .clk       (rd_clk),
-      .rst       (rd_rst),
-      .boundary  (rd_boundary),
-      .peer_state(wr_state),
-      .peer_rst  (rd_peer_rst),
-      .state     (rd_state),
-      .run       (rd_run),
-      .stopping  (rd_stopping),
-      .clear     (rd_clear)
+      .clk           (rd_clk),
+      .rst           (rd_rst),
+      .boundary      (rd_boundary),
+      .peer_state    (wr_state),
+      .peer_rst      (rd_peer_rst),
+      .peer_rst_async(wr_rst),
+      .state         (rd_state),
+      .run           (rd_run),
+      .stopping      (rd_stopping),
+      .clear         (rd_clear)
   );
 
   assign wr_half_rst   = wr_rst || !wr_run;

@@ -8,6 +8,7 @@ module bn_ord_hold #(
     input  logic       boundary,
     input  logic [1:0] peer_state,
     input  logic       peer_rst,
+    input  logic       peer_rst_async,
     output logic [1:0] state,
     output logic       run,
     output logic       stopping,
@@ -34,6 +35,8 @@ module bn_ord_hold #(
   logic peer_stopped;
   logic peer_leaving;
   logic peer_in_reset;
+  logic peer_rst_caught;
+  logic peer_reset;
   logic counts_idle;
 
   // Assume the peer still reads the counts while this side is in reset, so
@@ -49,6 +52,20 @@ module bn_ord_hold #(
       .dout(peer_sync)
   );
 
+  // Catch the peer's reset in a reset synchronizer, which sets at once. A peer
+  // reset that begins and ends while this clock is stopped is then still seen at
+  // the first two edges after the clock returns, while the state synchronizer
+  // holds values from before that reset.
+  bn_rst_sync #(
+      .STAGES(2)
+  ) u_sync_peer_rst (
+      .clk        (clk),
+      .rst_n_async(!peer_rst_async),
+      .rst        (peer_rst_caught)
+  );
+
+  assign peer_reset = peer_rst || peer_rst_caught;
+
   assign peer = hold_state_e'(peer_sync);
   assign peer_running = (peer == HOLD_RUN);
   assign peer_stopped = (peer == HOLD_STOP);
@@ -56,7 +73,7 @@ module bn_ord_hold #(
 
   // Stop also on the peer's synchronized reset, because a peer whose clock stops as its reset
   // asserts never shows STOP. Leaving STOP still waits for the peer's own reset states.
-  assign peer_leaving = peer_stopped || peer_rst;
+  assign peer_leaving = peer_stopped || peer_reset;
   assign drained = (drain_q == DRAIN_W'(DRAIN));
 
   // Count the cycles since this half stopped or left its own reset, so work
