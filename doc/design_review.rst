@@ -11,8 +11,8 @@ cases L-1 and L-2 were found later, while the held reset of the crossings was
 proved and built, and the cases T-1 to T-5 were found by top-level tests
 written from the specification and by the timing constraints. The cases P-1
 to P-4 were found later by proofs, unit tests and the random test. The design
-was changed to fix each of them except P-4, which is open. The Bernina-NTB
-interface specification describes the design as fixed.
+was changed to fix each of them. The Bernina-NTB interface specification
+describes the design as fixed.
 
 The last column names the make target and the test or proof task that runs
 each case. Their results are kept in the Bernina-NTB test plan, and a case
@@ -334,8 +334,17 @@ that no test reaches yet is marked as not yet covered.
      - The read half's clock stops through a whole reset of the write
        half and then runs again without a reset of its own. The read half
        still holds the write half's READY from before that reset and runs
-       on it once.
+       on it once. The write half, out of reset, takes the read half's
+       CLEAR from before its clock stopped as an answer, clears its counts
+       while the read half runs, and the next handshake ends on a READY
+       that followed no clear.
      - Stale state
-     - None yet. A stopped clock counts as in reset for the handshake of
-       the other half only, so this case is listed as a known issue.
-     - make formal: bn_ord_hold stopped_clock (a listed known issue)
+     - Each half catches the other domain's internal reset in a reset
+       synchronizer that asserts at once and is released on the second
+       edge of its own clock. The reset is then seen at the first two
+       edges after the clock returns, while the state synchronizer still
+       holds values from before it, so the half stops and starts no TLP.
+       No synchronous change can cure this, because every value a stopped
+       half holds was sampled before the reset.
+     - make formal: bn_ord_hold stopped_clock (proof), cover_stopped,
+       recover_wr and recover_rd

@@ -2,6 +2,8 @@
 cover
 cover_two
 cover_stopped
+recover_wr
+recover_rd
 single
 one_clock
 single_two
@@ -15,8 +17,16 @@ cover_two: mode cover
 cover_two: depth 40
 cover_two: multiclock on
 cover_stopped: mode cover
-cover_stopped: depth 64
+cover_stopped: depth 40
 cover_stopped: multiclock on
+recover_wr: mode bmc
+recover_wr: depth 60
+recover_wr: multiclock on
+recover_wr: expect fail
+recover_rd: mode bmc
+recover_rd: depth 60
+recover_rd: multiclock on
+recover_rd: expect fail
 single: mode prove
 single: depth 20
 one_clock: mode prove
@@ -27,19 +37,20 @@ single_two: multiclock on
 two_clock: mode bmc
 two_clock: depth 48
 two_clock: multiclock on
-stopped_clock: mode bmc
-stopped_clock: depth 40
+stopped_clock: mode prove
 stopped_clock: multiclock on
 
 [engines]
 cover: smtbmc yices
 cover_two: smtbmc yices
 cover_stopped: smtbmc yices
+recover_wr: abc bmc3
+recover_rd: abc bmc3
 single: smtbmc yices
 one_clock: smtbmc yices
 single_two: abc bmc3
 two_clock: abc bmc3
-stopped_clock: abc bmc3
+stopped_clock: abc pdr
 
 [script]
 cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
@@ -49,6 +60,8 @@ one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_ho
 single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 cover_stopped: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+recover_wr: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+recover_rd: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=2 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 prep -top bn_ord_hold_fv
 # Step the harness's sampling register on every solver step

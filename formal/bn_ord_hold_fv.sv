@@ -7,7 +7,11 @@ module bn_ord_hold_fv #(
     parameter int unsigned HOLD_BOUND = 16,
     // Start a reset only while both halves run
     parameter bit SINGLE = 1'b0,
-    parameter bit COVER = 1'b0
+    parameter bit COVER = 1'b0,
+    // Claim that no handshake ends after a reset of the write half (1) or of
+    // the read half (2) that the other half never saw, so a failing run shows
+    // one that does
+    parameter int unsigned RECOVER = 0
 ) (
     input logic wr_clk_in,
     input logic rd_clk_in,
@@ -247,15 +251,18 @@ module bn_ord_hold_fv #(
 
   // A half runs again only on an other half that had cleared when it was
   // sampled, and never on one whose reset it sampled at its last three edges.
-  // A half's state is free until its first edge applies the start reset.
-  always_comb begin
-    if (wr_start_q != 2'd0 && wr_run && !wr_run_step_q) begin
-      assert (wr_fresh_seen_q[2]);
-      assert (rd_rst_at_wr_q != 3'b111);
-    end
-    if (rd_start_q != 2'd0 && rd_run && !rd_run_step_q) begin
-      assert (rd_fresh_seen_q[2]);
-      assert (wr_rst_at_rd_q != 3'b111);
+  // A half's state is free until its first edge applies the start reset. The
+  // recovery runs leave these properties to the stopped-clock run.
+  if (RECOVER == 0) begin : g_fresh
+    always_comb begin
+      if (wr_start_q != 2'd0 && wr_run && !wr_run_step_q) begin
+        assert (wr_fresh_seen_q[2]);
+        assert (rd_rst_at_wr_q != 3'b111);
+      end
+      if (rd_start_q != 2'd0 && rd_run && !rd_run_step_q) begin
+        assert (rd_fresh_seen_q[2]);
+        assert (wr_rst_at_rd_q != 3'b111);
+      end
     end
   end
 
@@ -263,7 +270,7 @@ module bn_ord_hold_fv #(
   // reset from the step its synchronizer sampled the value it acts on. A half
   // that runs stops starting TLPs at its first edge after any reset of the
   // other half, even one that ended while its clock was stopped.
-  if (!ONE_CLOCK) begin : g_no_stale
+  if (!ONE_CLOCK && RECOVER == 0) begin : g_no_stale
     logic started_both;
 
     assign started_both = (wr_start_q == 2'd3) && (rd_start_q == 2'd3);
@@ -362,7 +369,7 @@ module bn_ord_hold_fv #(
   // The end of the start handshake, and with one clock a reset of each half
   // after the start followed by the end of its handshake. With a clock free to
   // stop, a whole reset of one half between two edges of the other, while the
-  // other runs or is ready, followed by the end of the handshake.
+  // other runs or is ready.
   if (COVER) begin : g_cover
     logic wr_again_q;
     logic rd_again_q;
@@ -405,9 +412,9 @@ module bn_ord_hold_fv #(
       if (!ONE_CLOCK && !CLOCK_FAIR) begin
         cover (started && wr_unseen_q);
         cover (started && rd_unseen_q);
-        cover (started && wr_unseen_q && !handshake);
-        cover (started && rd_unseen_q && !handshake);
       end
+      if (RECOVER == 1) assert (!(started && wr_unseen_q && !handshake));
+      if (RECOVER == 2) assert (!(started && rd_unseen_q && !handshake));
     end
   end
 
