@@ -217,11 +217,14 @@ bn_ord       hold          bmc    abc bmc3         40       After a reset reques
 bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
 bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
+bn_ord_hold  cover_stopped cover  smtbmc yices     40       Either clock free to stop: a whole reset of each half between two edges of the other half, while that half runs or is ready
+bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail: no handshake ends after such a reset of the write half (fails at step 47)
+bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail: the same after such a reset of the read half (fails at step 37)
 bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
 bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
+bn_ord_hold  stopped_clock prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half runs or starts a TLP on a value sampled before a reset of the other half
 bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
@@ -264,11 +267,27 @@ In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
 are skipped. A half may run only if the other half has passed CLEAR out of
 reset since that half's last reset and since this half last ran, as sampled
-through the state synchronizer. The one-clock proofs close by induction of
-length 20 without added invariants. The two-clock checks are bounded at 48
-steps, which does not reach every worst case. The stopped-clock run finds
-that a read half whose clock stops through a whole write-half reset runs once
-on the READY it held from before that reset.
+through the state synchronizer. With two clocks, a half may also run only if
+the other half was in reset at no step from the one in which its synchronizer
+sampled the value it acts on, and a running half must assert its stop request
+in every step from a reset of the other half to its own next edge, even when
+that reset began and ended between two of its edges. The one-clock proofs
+close by induction of length 20 without added invariants, and the
+stopped-clock proof closes by PDR in about 30 seconds. With the reset
+synchronizer that catches the other domain's reset removed from a copy of the
+RTL, the stopped-clock proof fails at step 23, where a read half whose clock
+stopped through a whole write-half reset runs on without a stop request. The
+cover_stopped run reaches such a reset of each half, and the two recovery
+runs show that the handshake still ends after it.
+
+The two-clock checks of the bound are bounded at 48 steps. The clock
+fairness lets one edge of the slower clock take up to 8 steps, so at a clock
+ratio near 3 the slower clock reaches its 17th edge after the start reset
+only at about step 170, and every later reset adds its own handshake. Depth
+48 reaches that edge after the start reset only at ratios up to about 1.2.
+The bound at larger ratios, and after resets in mid-run, is therefore not
+checked by these runs. PDR ran 5 to 7 minutes of one core on each of
+single_two and two_clock without closing.
 
 Link-down drain bounds
 ----------------------
