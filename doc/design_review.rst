@@ -346,5 +346,5 @@ that no test reaches yet is marked as not yet covered.
        holds values from before it, so the half stops and starts no TLP.
        No synchronous change can cure this, because every value a stopped
        half holds was sampled before the reset.
-     - make formal: bn_ord_hold stopped_clock (proof), cover_stopped,
-       recover_wr and recover_rd
+     - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
+       recover_rd

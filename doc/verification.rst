@@ -217,9 +217,8 @@ bn_ord       hold          bmc    abc bmc3         40       After a reset reques
 bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
 bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
-bn_ord_hold  cover_stopped cover  smtbmc yices     40       Either clock free to stop: a whole reset of each half between two edges of the other half, while that half runs or is ready
-bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail: no handshake ends after such a reset of the write half (fails at step 47)
-bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail: the same after such a reset of the read half (fails at step 37)
+bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 47)
+bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 37)
 bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
 bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
@@ -277,8 +276,8 @@ stopped-clock proof closes by PDR in about 30 seconds. With the reset
 synchronizer that catches the other domain's reset removed from a copy of the
 RTL, the stopped-clock proof fails at step 23, where a read half whose clock
 stopped through a whole write-half reset runs on without a stop request. The
-cover_stopped run reaches such a reset of each half, and the two recovery
-runs show that the handshake still ends after it.
+two recovery runs reach such a reset of each half and show that the handshake
+still ends after it.
 
 The two-clock checks of the bound are bounded at 48 steps. The clock
 fairness lets one edge of the slower clock take up to 8 steps, so at a clock

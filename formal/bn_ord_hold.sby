@@ -1,7 +1,6 @@
 [tasks]
 cover
 cover_two
-cover_stopped
 recover_wr
 recover_rd
 single
@@ -16,9 +15,6 @@ cover: depth 40
 cover_two: mode cover
 cover_two: depth 40
 cover_two: multiclock on
-cover_stopped: mode cover
-cover_stopped: depth 40
-cover_stopped: multiclock on
 recover_wr: mode bmc
 recover_wr: depth 60
 recover_wr: multiclock on
@@ -43,7 +39,6 @@ stopped_clock: multiclock on
 [engines]
 cover: smtbmc yices
 cover_two: smtbmc yices
-cover_stopped: smtbmc yices
 recover_wr: abc bmc3
 recover_rd: abc bmc3
 single: smtbmc yices
@@ -59,7 +54,6 @@ single: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G SINGLE=1 -U SYNTHESIS 
 one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-cover_stopped: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 recover_wr: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 recover_rd: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=2 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
 stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv

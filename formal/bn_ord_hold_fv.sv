@@ -367,8 +367,8 @@ module bn_ord_hold_fv #(
   end
 
   // The end of the start handshake, and with one clock a reset of each half
-  // after the start followed by the end of its handshake. With a clock free to
-  // stop, a whole reset of one half between two edges of the other, while the
+  // after the start followed by the end of its handshake. The recovery runs
+  // note a whole reset of one half between two edges of the other, while the
   // other runs or is ready.
   if (COVER) begin : g_cover
     logic wr_again_q;
@@ -408,10 +408,6 @@ module bn_ord_hold_fv #(
         cover (wr_again_q && !rd_again_q && !handshake);
         cover (rd_again_q && !wr_again_q && !handshake);
         cover (wr_again_q && rd_again_q && !handshake);
-      end
-      if (!ONE_CLOCK && !CLOCK_FAIR) begin
-        cover (started && wr_unseen_q);
-        cover (started && rd_unseen_q);
       end
       if (RECOVER == 1) assert (!(started && wr_unseen_q && !handshake));
       if (RECOVER == 2) assert (!(started && rd_unseen_q && !handshake));

@@ -7,8 +7,8 @@ FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
 FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:order bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
-               bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:cover_stopped bn_ord_hold:recover_wr \
-               bn_ord_hold:recover_rd bn_ord_hold:single bn_ord_hold:one_clock \
+               bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:recover_wr bn_ord_hold:recover_rd \
+               bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:long bn_npt_drain:refuse bn_npt_drain:cover
