@@ -290,7 +290,8 @@ slower clock, so the handshake is longest in cycles of the slower clock when
 the two clocks are equal. That is an argument and not a proof. The bound after a
 reset in mid-run with two clocks, and at larger ratios, is not checked by
 these runs. PDR ran 5 to 7 minutes of one core on single_two and on
-two_clock without closing. A bounded run of two_clock toward depth 170
+two_clock without closing, and induction of length 40 on single_two had not
+finished after 13 minutes. A bounded run of two_clock toward depth 170
 needed about 50 seconds for each step by step 48, so it was stopped there.
 
 Link-down drain bounds
