@@ -279,20 +279,20 @@ stopped through a whole write-half reset runs on without a stop request. The
 two recovery runs reach such a reset of each half and show that the handshake
 still ends after it.
 
-The two-clock checks of the bound are bounded at 48 steps. The clock
-fairness lets one edge of the slower clock take up to 8 steps, so at a clock
-ratio near 3 the slower clock reaches its 17th edge after the start reset
-only at about step 170, and a reset in mid-run adds its own handshake. Depth
-48 reaches that edge after the start reset at ratios up to about 1.2. The
-bound fails only when the slower clock also reaches 17 edges, and a
-handshake step taken in the faster domain lasts less than one cycle of the
-slower clock, so the handshake is longest in cycles of the slower clock when
-the two clocks are equal. That is an argument and not a proof. The bound after a
-reset in mid-run with two clocks, and at larger ratios, is not checked by
-these runs. PDR ran 5 to 7 minutes of one core on single_two and on
-two_clock without closing, and induction of length 40 on single_two had not
-finished after 13 minutes. A bounded run of two_clock toward depth 170
-needed about 50 seconds for each step by step 48, so it was stopped there.
+The two-clock checks of the bound are bounded at 48 steps. The clock fairness
+lets one edge of the slower clock take up to 8 steps, so at a clock ratio near
+3 the slower clock reaches its 17th edge after the start reset only at about
+step 170, and a reset in mid-run adds its own handshake. Depth 48 reaches that
+edge after the start reset at ratios up to about 1.2. The bound fails only
+when the slower clock also reaches 17 edges, and a handshake step taken in the
+faster domain lasts less than one cycle of the slower clock, so the handshake
+is longest in cycles of the slower clock when the two clocks are equal. That
+is an argument and not a proof. The bound after a reset in mid-run with two
+clocks, and at larger ratios, is not checked by these runs. PDR ran 5 to 7
+minutes of one core on single_two and on two_clock without closing, and
+induction of length 40 on single_two had not finished after 13 minutes. A
+bounded run of two_clock toward depth 170 needed about 50 seconds for each
+step by step 48, so it was stopped there.
 
 Link-down drain bounds
 ----------------------
