@@ -224,6 +224,9 @@ reset of one side is seen by the other side as a link down of that side, and
 the halves of the crossings in the other domain enter a held reset at a TLP
 boundary. A held half is released only after it has seen the other half pass
 through its reset states (bn_ord_hold), so a domain whose clock has not run
-keeps the other domain's halves held. For timing, the two clocks have no paths between them except
-through bn_sync and the dual-clock arrays, and every such path should be
-constrained as asynchronous.
+keeps the other domain's halves held. Each half also catches the other
+half's internal reset in a bn_rst_sync of its own, which asserts at once, so a
+reset that starts and ends while the half's clock is stopped is still seen when
+the clock returns. For timing, the two clocks have no paths between them except
+through bn_sync, these reset synchronizers and the dual-clock arrays, and every
+such path should be constrained as asynchronous.

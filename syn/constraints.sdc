@@ -55,7 +55,9 @@ proc bn_crossing_cells {patterns} {
 set crossing_a [bn_crossing_cells {
   u_sync_to_a.* u_sync_cfg_to_a.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
+  u_ord_ab.u_hold_wr.u_sync_peer_rst.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
+  u_ord_ba.u_hold_rd.u_sync_peer_rst.*
   u_ord_ba.*_array.rdata*
 }]
 
@@ -63,14 +65,17 @@ set crossing_a [bn_crossing_cells {
 set crossing_b [bn_crossing_cells {
   u_sync_to_b.* u_sync_cfg_to_b.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
+  u_ord_ba.u_hold_wr.u_sync_peer_rst.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
+  u_ord_ab.u_hold_rd.u_sync_peer_rst.*
   u_ord_ab.*_array.rdata*
 }]
 
 # Clock domain crossings
 # The clocks come from separate controllers with no fixed phase. Every path between them
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
-# configuration bit) or at the read register of a dual-clock array. These paths are held
+# configuration bit), at the reset synchronizer that catches the other half's reset in a
+# held-reset handshake, or at the read register of a dual-clock array. These paths are held
 # to one period of data path delay, without clock latency. A Gray count then changes at
 # its receiver one bit at a time, and array data have settled before the published count
 # that releases their read has passed the receiver's two synchronizer stages. The lists
