@@ -11,21 +11,28 @@ set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
 set output_min [expr {-0.05 * $clk_period}]
 
+# Sort the ports by side
+# A port of neither side stops the run, because it would go untimed. The reset inputs get
+# budgets as well, so that every port has both delays, and the false path below overrides them.
+proc bn_port_side {name} {
+  if {![regexp {^([ab])_} $name -> side]} {
+    error "constraints: port $name belongs to neither side"
+  }
+  return $side
+}
+
+set ports [dict create a_in {} a_out {} b_in {} b_out {}]
+foreach port [all_inputs -no_clocks] {
+  dict lappend ports [bn_port_side [get_full_name $port]]_in $port
+}
+foreach port [all_outputs] {
+  dict lappend ports [bn_port_side [get_full_name $port]]_out $port
+}
+
 # Apply the budgets to every port of a side against its own clock
 foreach side {a b} {
-  set inputs {}
-  set outputs {}
-  foreach port [all_inputs -no_clocks] {
-    set name [get_full_name $port]
-    if {[string match "${side}_*" $name] && $name ne "${side}_rst_n"} {
-      lappend inputs $port
-    }
-  }
-  foreach port [all_outputs] {
-    if {[string match "${side}_*" [get_full_name $port]]} {
-      lappend outputs $port
-    }
-  }
+  set inputs [dict get $ports ${side}_in]
+  set outputs [dict get $ports ${side}_out]
   set_input_delay -clock clk_$side -max $input_max $inputs
   set_input_delay -clock clk_$side -min $input_min $inputs
   set_output_delay -clock clk_$side -max $output_max $outputs
