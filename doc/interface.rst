@@ -81,7 +81,7 @@ last table are fixed.
      - Completion header slots per direction
    * - CPL_DATA_BEATS
      - 4096 / DATA_W + 8
-     - at least 12 at 512 bits
+     - at least 8 x MPS / DATA_W + 4 (12 at 512 bits)
      - Completion data beats per direction
    * - CPL_TIMEOUT_RESET
      - 0x089544
