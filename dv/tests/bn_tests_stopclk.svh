@@ -106,6 +106,7 @@
     int unsigned waited;
     int unsigned stop_seen[2];
     bn_tlp late[$];
+    bn_pred late_preds[$];
     bn_tlp orphan_cpls[$];
     bit late_part[int unsigned][int unsigned];
     bit stale_key[2][int unsigned];
@@ -163,15 +164,17 @@
     foreach (env.ctrl[y].rx_queue[i])
       if (env.ctrl[y].rx_queue[i].cls() == CLS_CPL) late.push_back(env.ctrl[y].rx_queue[i]);
     env.ctrl[y].rx_queue.delete();
+    late_preds.delete();
     foreach (late[i]) begin
       foreach (env.sb.exp_cpl[x][key]) begin
-        for (int j = env.sb.exp_cpl[x][key].size() - 1; j >= 0; j--) begin
-          if (env.sb.exp_cpl[x][key][j].request == late[i]) begin
-            late_part[key][int'(cpl_byte_count(env.sb.exp_cpl[x][key][j].out.hdr))] = 1'b1;
-            env.sb.exp_cpl[x][key].delete(j);
-          end
+        foreach (env.sb.exp_cpl[x][key][j]) begin
+          if (env.sb.exp_cpl[x][key][j].request == late[i]) late_preds.push_back(env.sb.exp_cpl[x][key][j]);
         end
       end
+    end
+    foreach (late_preds[i]) begin
+      late_part[bn_scoreboard::cpl_key(late_preds[i].out.hdr)][int'(cpl_byte_count(late_preds[i].out.hdr))] = 1'b1;
+      env.sb.withdraw(late_preds[i]);
     end
 
     // Keep the completions queued at x, which end orphaned reads of y, and drop x's requests
@@ -188,9 +191,9 @@
     restart_credits(y);
     env.model.side[y].reset();
     env.model.side[y].in_reset = 1'b1;
-    stop_seen[y] = cpl_seen[y].size();
     env.sb.flush(y);
     cycles(24, y);
+    stop_seen[y] = cpl_seen[y].size();
     env.ctrl[y].vif.rst_n = 1'b1;
     waited = 0;
     while (env.ctrl[y].vif.rst && waited < 10) begin
@@ -275,7 +278,8 @@
       key = bn_scoreboard::cpl_key(cpl_seen[x][i].hdr);
       if (!stale_key[x].exists(key)) continue;
       if (i >= stop_seen[x]) owed_after++;
-      if (late_part.exists(key) && late_part[key].exists(int'(cpl_byte_count(cpl_seen[x][i].hdr)))) begin
+      if (cpl_status(cpl_seen[x][i].hdr) == CPL_SC && late_part.exists(key)
+          && late_part[key].exists(int'(cpl_byte_count(cpl_seen[x][i].hdr)))) begin
         say($sformatf("side %0d late completion %s", x, cpl_seen[x][i].describe()));
         late_seen++;
       end
