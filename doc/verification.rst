@@ -95,7 +95,7 @@ cpl_glitch_short    Link down for one cycle in the middle of a completion
 gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
 rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
-stopped_reset       One side's clock stopped between TLPs or inside one, with multi-beat writes and reads in flight both ways, while the other side is reset from start to end and then served alone, for each side, then the restart, what was lost or kept, and clean traffic both ways
+stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 

@@ -155,8 +155,10 @@
     cut_before = env.ctrl[x].tx_cut;
     cycles(20, y);
 
-    // Reset side y. Completions y's completer still owes arrive after the release, for tags
-    // that the reset quarantined, and must never reach x.
+    // Reset side y just after an edge, so a TLP taken on that edge is not lost to the flush.
+    // Completions y's completer still owes arrive after the release, for tags that the reset
+    // quarantined, and must never reach x.
+    #0.3;
     say($sformatf("side %0d reset while side %0d is stopped", y, x));
     env.sb.lossy = '{1, 1};
     env.ctrl[y].vif.rst_n = 1'b0;
