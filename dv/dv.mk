@@ -118,7 +118,8 @@ test-top:
 	@grep -h '^MEASURE' $(DV_BUILD)/*/*.log 2>/dev/null | sort || true
 	@dv/tests/summary.sh $(DV_KNOWN) $(DV_RESULTS)
 
-dv-results: $(DV_RESULTS)
+# Start the random runs first, so that a parallel make does not end on one of them
+dv-results: $(filter $(DV_BUILD)/%/random%.result,$(DV_RESULTS)) $(DV_RESULTS)
 
 # Reference model against the translation vectors, no design needed
 $(DV_BUILD)/ref/Vbn_tb_ref_check: $(DV_TB_DEPS) dv/tb/bn_tb_ref_check.sv dv/tests/cases/xlat_vectors.hex
@@ -138,10 +139,13 @@ $(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES) $(DV_CO
 	@rm -rf $$(@D)
 	@mkdir -p $$(@D)
 	@echo "build $(1)"
-	@$(DV_VERILATOR) $(DV_COVERAGE) $(or $(DV_CXX_$(1)),$(DV_CXX)) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
+	@TIMEFORMAT="build $(1): %0R s, %0U s user, %0S s system"; time { \
+	  $(DV_VERILATOR) $(DV_COVERAGE) $(or $(DV_CXX_$(1)),$(DV_CXX)) --top-module bn_tb_top $(DV_PARAMS_$(1)) \
 	  --Mdir $$(@D) dv/coverage/bn_cov.vlt $(RTL_FILES) $$(DV_CHK_FILES) dv/coverage/bn_cov.sv \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
-	  || echo "build $(1) failed, see $$(@D)/build.log"
+	  || echo "build $(1) failed, see $$(@D)/build.log"; } 2>&1
+	@sed -n 's/^- Verilator: Walltime [0-9.]* s (\(.*\)); cpu \([0-9.]*\) s.*/build $(1): verilation \2 s CPU, wall \1/p' \
+	  $$(@D)/build.log
 endef
 
 # One simulation per run

@@ -38,7 +38,11 @@ formal:
 	echo "$$pass passed, $$known known issues, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-formal-results: $(FORMAL_RESULTS)
+# Start the longest runs first, so that the last of them does not run alone
+FORMAL_FIRST := bn_ord:two_clock bn_ord:stopped_clock bn_ord_hold:single_two bn_ord:order \
+                bn_npt_drain:cover bn_npt_drain:refuse
+formal-results: $(filter $(foreach r,$(FORMAL_FIRST),$(FORMAL_DIR)/$(subst :,_,$(r)).result),$(FORMAL_RESULTS)) \
+                $(FORMAL_RESULTS)
 
 # One rule per run, always rerun
 define FORMAL_RUN_RULE

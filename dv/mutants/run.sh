@@ -178,23 +178,43 @@ catching_runs() {
     | sort -u
 }
 
+# CPU seconds of the finished children of this process
+cpu_used() {
+  times | awk 'NR == 2 { split($0, t, /[ms ]+/); printf "%d", t[1] * 60 + t[2] + t[3] * 60 + t[4] }'
+}
+
+# Build the unmutated tree of one base (npt or a top-level configuration) with
+# the mutant settings, so that ccache holds the objects that later rows share
+prime() {
+  local dir=$1 base=$2 config
+  if [ "$base" = npt ]; then
+    for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
+      timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk -f "$npt_flags" BUILD=build \
+        "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
+    done
+  else
+    timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
+      "build/dv/$base/Vbn_tb_top" >> "$dir/test.log" 2>&1
+  fi
+}
+
 # Run one row, or the unmutated tree against every catching run (base-<config>)
 run_one() {
   local id=$1 dir=$out/$1 file line kind old new catch text status start=$SECONDS deadline
   deadline=$((SECONDS + limit))
   rm -rf "$dir"
+  cp -r "$out/tree" "$dir"
   if [[ $id == base-* ]] && passed_by_test "${id#base-}"; then
-    mkdir -p "$dir"
+    prime "$dir" "${id#base-}"
     echo passed > "$dir/status"
-    echo "mutants: $id unmutated passed in make test ($results)"
+    echo "mutants: $id unmutated passed in make test ($results), built for the cache ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
     return
   fi
-  cp -r "$out/tree" "$dir"
 
   if [ "$id" = base-npt ]; then
     status=$(run_npt "$dir" "$deadline")
     echo "$status" > "$dir/status"
-    echo "mutants: $id unmutated $status ($((SECONDS - start)) s)"
+    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
     return
   fi
   if [[ $id == base-* ]]; then
@@ -208,7 +228,7 @@ run_one() {
       [ "$status" = passed ] || break
     done
     echo "$status" > "$dir/status"
-    echo "mutants: $id unmutated $status ($((SECONDS - start)) s)"
+    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
     return
   fi
 
@@ -250,7 +270,7 @@ run_one() {
     esac
   fi
   echo "$status" > "$dir/status"
-  echo "mutants: $id $file:$line $catch $status ($((SECONDS - start)) s)"
+  echo "mutants: $id $file:$line $catch $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
 }
 
 if [ $# -gt 0 ]; then

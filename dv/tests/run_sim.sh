@@ -15,10 +15,11 @@ log=$dir/$run.log
 result=$dir/$run.result
 rm -f "$result" "$dir/$run.dat"
 
-# Run the simulation, which also writes its coverage data
+# Run the simulation, which also writes its coverage data, and print its time
 status=0
 if [ -x "$dir/Vbn_tb_top" ]; then
-  (cd "$dir" && timeout 900 stdbuf -oL ./Vbn_tb_top +TEST="$tests" +SEED="$seed" \
+  TIMEFORMAT="run $config $run: %0R s, %0U s user, %0S s system"
+  time (cd "$dir" && timeout 900 stdbuf -oL ./Vbn_tb_top +TEST="$tests" +SEED="$seed" \
     +LIMIT_US="$limit" +verilator+error+limit+100000 +verilator+coverage+file+"$run.dat" \
     "$@" > "$run.log" 2>&1)
   status=$?
