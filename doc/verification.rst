@@ -463,10 +463,15 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Mutant builds compile their C++ at -O0 without coverage and share
-objects through ccache. A row stopped by the wall-clock limit has no verdict,
-fails the target and cannot be waived. ``dv/mutants/waivers.tsv`` holds at
-most two waivers, each with its reason.
+up to date. Mutant builds compile their C++ at -O0 without coverage. Before the
+rows, the unmutated tree of every build that a row needs is compiled with the
+same settings, also where ``make test`` stands in for its runs, so that ccache
+holds its objects. Most mutants leave every generated header as it was and
+change one or two of the C++ groups that Verilator writes, so their builds
+compile only those groups. Every row prints its wall and CPU time. A row
+stopped by the wall-clock limit has no verdict, fails the target and cannot be
+waived. ``dv/mutants/waivers.tsv`` holds at most two waivers, each with its
+reason.
 
 Row m08 left the table because a later fix rewrote its line in
 ``bn_ord_rd_np.sv``, and ``draw.sh`` drew m31 in its place, numbered after the

@@ -144,7 +144,7 @@ $(DV_BUILD)/$(1)/Vbn_tb_top: $(DV_TB_DEPS) $(RTL_FILES) $$(DV_CHK_FILES) $(DV_CO
 	  --Mdir $$(@D) dv/coverage/bn_cov.vlt $(RTL_FILES) $$(DV_CHK_FILES) dv/coverage/bn_cov.sv \
 	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $$(@D)/build.log 2>&1 \
 	  || echo "build $(1) failed, see $$(@D)/build.log"; } 2>&1
-	@sed -n 's/^- Verilator: Walltime [0-9.]* s (\(.*\)); cpu \([0-9.]*\) s.*/build $(1): verilation \2 s CPU, wall \1/p' \
+	@sed -n 's/^- Verilator: Walltime [0-9.]* s (\(.*\)); cpu \([0-9.]*\) s.*/build $(1): verilation \2 CPU-s, wall times \1 s/p' \
 	  $$(@D)/build.log
 endef
 

@@ -33,13 +33,15 @@ left() {
 }
 
 # Build at -O0 and without coverage, because a mutant build runs only its short
-# catching tests. Nearly every mutant changes the model header that all of the
-# generated C++ includes, so ccache saves little beyond repeated builds.
-MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
+# catching tests. Most mutants leave every generated header as it was, so ccache
+# serves the C++ files that they do not change. OPT_SLOW is left empty, which is
+# -O0 as well, because the fast and slow precompiled headers would otherwise
+# share one cache entry and the slow files would miss.
+MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
 mkdir -p "$out"
 npt_flags=$(realpath "$out")/npt_flags.mk
-[ -n "${MUTANT_WORKER:-}" ] \
-  || echo 'override NPT_UNIT_FLAGS := $(filter-out --coverage-%,$(NPT_UNIT_FLAGS))' > "$npt_flags"
+[ -n "${MUTANT_WORKER:-}" ] || echo 'override NPT_UNIT_FLAGS := $(subst OPT_SLOW=-O0,OPT_SLOW=,$(filter-out --coverage-%,$(NPT_UNIT_FLAGS)))' \
+  > "$npt_flags"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$(realpath "$out")/ccache CCACHE_BASEDIR=$(realpath "$out")
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -178,9 +180,12 @@ catching_runs() {
     | sort -u
 }
 
-# CPU seconds of the finished children of this process
+# Set cpu to the CPU seconds of the finished children of this process. The
+# times builtin must run in this shell, not in a command substitution.
 cpu_used() {
-  times | awk 'NR == 2 { split($0, t, /[ms ]+/); printf "%d", t[1] * 60 + t[2] + t[3] * 60 + t[4] }'
+  times > "$out/times.$$"
+  cpu=$(awk 'NR == 2 { split($0, t, /[ms ]+/); printf "%d", t[1] * 60 + t[2] + t[3] * 60 + t[4] }' "$out/times.$$")
+  rm -f "$out/times.$$"
 }
 
 # Build the unmutated tree of one base (npt or a top-level configuration) with
@@ -207,14 +212,16 @@ run_one() {
   if [[ $id == base-* ]] && passed_by_test "${id#base-}"; then
     prime "$dir" "${id#base-}"
     echo passed > "$dir/status"
-    echo "mutants: $id unmutated passed in make test ($results), built for the cache ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
+    cpu_used
+    echo "mutants: $id unmutated passed in make test ($results), built for the cache ($((SECONDS - start)) s, $cpu CPU-s)"
     return
   fi
 
   if [ "$id" = base-npt ]; then
     status=$(run_npt "$dir" "$deadline")
     echo "$status" > "$dir/status"
-    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
+    cpu_used
+    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $cpu CPU-s)"
     return
   fi
   if [[ $id == base-* ]]; then
@@ -228,7 +235,8 @@ run_one() {
       [ "$status" = passed ] || break
     done
     echo "$status" > "$dir/status"
-    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
+    cpu_used
+    echo "mutants: $id unmutated $status ($((SECONDS - start)) s, $cpu CPU-s)"
     return
   fi
 
@@ -270,7 +278,8 @@ run_one() {
     esac
   fi
   echo "$status" > "$dir/status"
-  echo "mutants: $id $file:$line $catch $status ($((SECONDS - start)) s, $(cpu_used) CPU-s)"
+  cpu_used
+  echo "mutants: $id $file:$line $catch $status ($((SECONDS - start)) s, $cpu CPU-s)"
 }
 
 if [ $# -gt 0 ]; then

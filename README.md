@@ -62,9 +62,16 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 
 ## Running
 
-CI runs `make lint test elab formal coverage mutants-npt` through `.ci/run`, which installs
-what Debian serves of the tools it uses, passes with an empty HOME and prints wall and CPU time
-per step. The last run took 20 minutes and 3,618 CPU-seconds (about 60 CPU-minutes) on an 8-core machine that was also running three layouts, so it needs at least 30 minutes on two cores and has not been timed there. The tools are Verilator 5.052, slang, Yosys with read_slang,
+CI runs `make lint test elab formal coverage` and a share of the mutant table through
+`.ci/run`, which installs what Debian serves of the tools it uses and passes with an empty HOME.
+It runs two lanes side by side. One runs lint, test, coverage and the mutants, and the other
+runs elab and formal, so that the proofs keep both cores busy while the test builds wait on each
+other.
+Each lane stops at its own first failure, and `.ci/run` prints the wall and CPU time of every
+step. The mutant share is set by CI_MUTANTS in `dv/mutants/mutants.mk`. It is `mutants-npt`
+until every row of the table is killed or waived, and `CI_MUTANTS=mutants .ci/run` runs the
+whole table, in which a survivor fails CI. Every top-level build, simulation and mutant row
+prints its own wall and CPU time. The tools are Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at
 `$FLOW_HOME`.
 
@@ -76,8 +83,9 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
-| `make mutants` | Runs the whole mutant table against its catching tests (outside CI) |
+| `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
+| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
 | `make units` | Cells and flops per unit instance, after `make synth` (outside CI) |
