@@ -502,6 +502,53 @@ reset, the run state and every input free afterwards, so resets in mid-traffic
 and the held-reset handshake are inside the proofs. Each has a negative
 control that fails. They were run outside the repository and are not a make
 target. The two waivers are used by m20 and m21, so these four cannot be
-waived, the full table fails, and only ``make mutants-npt`` runs in CI. The
-full table also needs about 36 CPU-minutes, which CI's half hour on two cores
-cannot hold together with the other targets.
+waived and the full table fails. CI therefore runs ``make mutants-npt``
+through ``make ci-mutants``, and ``CI_MUTANTS=mutants`` switches it to the
+whole table once every row is killed or waived.
+
+Continuous integration
+======================
+
+``.ci/run`` runs two lanes side by side. The simulation lane runs lint and
+test, then coverage, then the mutant share, and the proof lane runs elab and
+then formal. The simulation lane runs five nice levels down, so that the
+formal runs keep their pace within their 900 s wall-clock limit. Each lane
+stops at its first failed step, and the run fails if either lane does. Every
+top-level build prints its wall and CPU time and the CPU time of its
+verilation, every simulation and mutant row prints its own, and ``.ci/run``
+sums wall and CPU time per step.
+
+The last run with the whole table, ``CI_MUTANTS=mutants .ci/run`` with an
+empty HOME in a clean clone, was held to two cores of a machine whose other
+six cores ran layouts. Other work shared those two cores as well, with a load
+average of 23 to 35, so the wall times below are stretched and only the CPU
+times carry over to a machine of your own.
+
+=========== ======== ======= ======================================================================
+Step        Wall (s) CPU (s) Result
+=========== ======== ======= ======================================================================
+lint, test  2,636    1,765   369, 66 and 92 passed, 0 failed
+coverage    3        2       Lines 1,078 of 1,101, branches 2,328 of 2,354, 25 of 25 cover points
+mutants     2,774    2,300   22 killed, 6 survived, 2 waived, so the step failed
+elab        356      28      Passed
+formal      3,344    666     17 passed, 1 known issue, 3 stopped at the 900 s limit
+whole run   5,414    4,761   Failed (mutants and formal)
+=========== ======== ======= ======================================================================
+
+The three formal runs that reached their limit (bn_ord two_clock, order and
+stopped_clock) got about a tenth of a core under that load, and they were cut
+short, so the formal CPU time above is low. The last ``make formal`` on an
+8-core machine took 984 CPU-seconds. The top-level builds took 290 (default),
+169 (small), 196 (large) and 77 (plain) CPU-seconds, of which 10 to 18 were
+verilation and the rest C++ compile and link. The 60 top-level simulations
+took 567 CPU-seconds, the longest being the large-build random runs at about
+60 each. In the mutant step, compiling the unmutated trees for the cache took
+418 CPU-seconds (224 of them for the four bn_npt unit builds). A mutant whose
+generated headers stay as they were then took 15 to 60 CPU-seconds, and one
+that changes a header, which recompiles every group, 80 to 250. Without the
+primed cache, the whole table took about 71 CPU-minutes in an earlier run.
+
+With a complete formal step, CI needs about 5,100 CPU-seconds, which is at
+least 42 minutes on two cores of its own, so it does not meet the half hour.
+The mutant step and the test step are most of it. In the test step, the four
+coverage builds take 732 CPU-seconds and the top-level simulations 567.

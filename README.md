@@ -115,7 +115,8 @@ targets are the requirements' figures.
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, the one-clock handshake (two runs), the posted order of bn_ord and the refusal of reads under containment. Bounded depths 34 to 54, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 18 minutes with 2 jobs, reusing the unmutated results of `make test` | `make mutants` |
+| Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 2,300 CPU-seconds with 2 jobs, reusing the unmutated results of `make test` | `make mutants` (in `CI_MUTANTS=mutants .ci/run`) |
+| CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 296,145 cells, 32 SRAM macros, 53,264 flops, worst setup slack +435.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
 | One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs matched, 0 scoreboard errors, the same counts as the RTL at the same sizes | `make gl-test` |
@@ -212,9 +213,16 @@ state.
   is rejected by slang and equivalent in Verilator, but the two waivers are used by m20 and m21.
   m25 is reached only when the completion holding buffer runs empty in mid-TLP, which no test
   has produced. The full table therefore fails and only the bn_npt share runs in CI.
-- CI time: with the whole mutant table, CI needs about 71 CPU-minutes, at least 35 minutes on two
-  cores, over the half hour. Top-level mutant builds (about 85 CPU-s each) and the four test
-  builds take most of it. The CI of the README's command has not been timed on two cores.
+- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
+  two cores, over the half hour. The last run on two cores took 4,761 CPU-seconds (mutants 2,300,
+  lint and test 1,765, formal 666 with three runs cut short, elab 28, coverage 2) and 90 minutes,
+  because other work shared its cores. The four coverage builds of the test step (732
+  CPU-seconds) and the mutant builds that change a generated header (80 to 250 CPU-seconds each)
+  are the largest remaining shares. The CI of the default `mutants-npt` share has not been timed
+  on two cores.
+- Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
+  (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in the last CI
+  run, although CI runs its simulation lane at a lower priority than the proofs.
 - The random test empties both receive queues before each link or reset event, so an event never
   meets a long queue at a receive port. Its reference model takes the read quarantine after a
   reset from the design's quarantine outputs instead of computing it from CPL_TIMEOUT_RESET.
