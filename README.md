@@ -222,7 +222,8 @@ state.
   on two cores.
 - Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
   (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in the last CI
-  run, although CI runs its simulation lane at a lower priority than the proofs.
+  run, although CI runs its simulation lane at a lower priority than the proofs. Run again
+  with `FORMAL_TIMEOUT=2700` on the same cores, all three passed (2,142, 1,468 and 1,421 s).
 - The random test empties both receive queues before each link or reset event, so an event never
   meets a long queue at a receive port. Its reference model takes the read quarantine after a
   reset from the design's quarantine outputs instead of computing it from CPL_TIMEOUT_RESET.
