@@ -539,8 +539,8 @@ The three formal runs that reached their limit (bn_ord two_clock, order and
 stopped_clock) got about a tenth of a core under that load, and they were cut
 short, so the formal CPU time above is low. Run again with
 ``FORMAL_TIMEOUT=2700`` on the same cores, all three passed, in 2,142, 1,468
-and 1,421 s of wall clock, so the formal verdicts match those of ``make
-formal`` above. The last ``make formal`` on an 8-core machine took 984
+and 1,421 s of wall clock, so the formal verdicts are 20 passed and 1 known
+issue, as before. The last ``make formal`` on an 8-core machine took 984
 CPU-seconds. The top-level builds took 290 (default),
 169 (small), 196 (large) and 77 (plain) CPU-seconds, of which 10 to 18 were
 verilation and the rest C++ compile and link. The 60 top-level simulations
