@@ -446,6 +446,10 @@ module bn_ord_fv
   logic [SERIAL_W-1:0] cpl_need;
   logic cpl_met;
 
+  function automatic logic [SERIAL_W-1:0] gray(input logic [SERIAL_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
   function automatic logic met(input logic [SERIAL_W-1:0] need, input logic [SERIAL_W-1:0] gone);
     logic [SERIAL_W-1:0] ahead;
     ahead = gone - need;
@@ -925,6 +929,62 @@ module bn_ord_fv
         assert (p_beats_in_q == '0 && p_beats_freed_q == '0 && p_beat_seen_q == '0);
         assert (p_out_count_q == '0 && p_gone_q == '0 && tx_held_q == '0 && !p_mid_q);
         assert (!p_out.valid && !dut.u_rd_p.head_valid_q && dut.u_rd_p.beat_num_q == '0);
+        assert (dut.u_rd_p.unsent_q == '0 && !dut.u_rd_p.in_tlp_q);
+        assert (dut.u_rd_p.hdr_idx_q == '0 && dut.u_rd_p.fetched_q == '0 && dut.u_rd_p.sent_q == '0);
+        assert (dut.u_wr.admit_idx_q == '0 && dut.u_wr.hdr_idx_q == '0 && dut.u_wr.pub_idx_q == '0);
+        assert (dut.u_wr.hdr_count_q == '0 && dut.u_wr.pub_count_q == '0);
+        assert (dut.u_wr.beats_unpub_q == '0 && dut.u_wr.p_open_q == '0 && dut.u_wr.np_open_q == '0);
+        assert (dut.u_wr.p_hdr_used_q == '0 && dut.u_wr.p_beat_used_q == '0 && dut.u_wr.np_used_q == '0);
+        assert (dut.u_wr.p_hdr_rel_q == '0 && dut.u_wr.p_beat_rel_q == '0 && dut.u_wr.np_rel_q == '0);
+        assert (dut.u_wr.np_idx_q == '0 && dut.u_ido.p_count_q == '0);
+        assert (dut.u_rd_np.fetched_q == '0 && dut.u_rd_np.retired_q == '0);
+        assert (dut.u_rd_np.fetch_idx_q == '0 && !dut.u_rd_np.out_valid_q);
+        assert (dut.u_np_clr.requested_q == '0 && dut.u_np_clr.arrived_q == '0);
+        assert (dut.u_np_clr.request_idx_q == '0);
+        assert (dut.u_cpl_clr.requested_q == '0 && dut.u_cpl_clr.arrived_q == '0);
+        assert (dut.u_cpl_clr.request_idx_q == '0);
+        assert (dut.u_rd_cpl.fetched_q == '0 && dut.u_rd_cpl.retired_q == '0);
+        assert (dut.u_rd_cpl.fetch_idx_q == '0 && dut.u_rd_cpl.beat_num_q == '0);
+        assert (!dut.u_wr.np_publish && !dut.u_wr_cpl.pub_q && dut.u_wr_cpl.owner_q == 2'd0);
+        assert (dut.u_wr_cpl.hdr_idx_q == '0 && dut.u_wr_cpl.hdr_used_q == '0);
+        assert (dut.u_wr_cpl.hdr_rel_q == '0);
+        assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
+        assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
+        assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+        assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
+        assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
+        if (dut.wr_state != STOP) begin
+          assert (dut.u_np_pub.count_q == '0 && dut.u_np_pub.pending_q == '0);
+          assert (dut.u_np_pub.gray_q == '0);
+        end
+        if (dut.rd_state != STOP) begin
+          assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0);
+          assert (dut.u_np_rel.gray_q == '0);
+        end
+        if (dut.rd_state == RUN || dut.rd_state == READY) begin
+          assert (dut.u_np_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_np_pub_sync.u_sync.stage_q[1] == '0);
+        end
+        if (dut.wr_state == RUN || dut.wr_state == READY) begin
+          assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+        end
+        if (dut.wr_state != STOP) begin
+          assert (dut.u_cpl_pub.count_q == '0 && dut.u_cpl_pub.pending_q == '0);
+          assert (dut.u_cpl_pub.gray_q == '0);
+        end
+        if (dut.rd_state != STOP) begin
+          assert (dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0);
+          assert (dut.u_cpl_hdr_rel.gray_q == '0);
+        end
+        if (dut.rd_state == RUN || dut.rd_state == READY) begin
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[1] == '0);
+        end
+        if (dut.wr_state == RUN || dut.wr_state == READY) begin
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
+        end
         if (dut.wr_state != STOP) begin
           assert (dut.u_p_pub.count_q == '0 && dut.u_p_pub.pending_q == '0);
           assert (dut.u_p_pub.gray_q == '0);
@@ -1089,22 +1149,657 @@ module bn_ord_fv
                 PH_CW'(tx_held_q) + PH_CW'(p_out.valid || dut.u_rd_p.beat_num_q != '0));
       end
     end
+
+    // Posted wait: while the output is free and every admitted write is in
+    // the queue, the oldest write not yet started reaches the output stage in
+    // a fixed number of cycles. Publishing goes one entry a cycle, the count
+    // takes three cycles to become visible, and each discard entry ahead of
+    // the write takes one cycle at the head.
+    if (CHECKS[4]) begin : g_wait
+      logic counting;
+      logic found;
+      int unsigned ahead;
+      int unsigned visible;
+      int unsigned wait_left;
+      logic [SERIAL_W-1:0] target;
+      logic [P_ENTRY_W-1:0] wait_entry;
+      bn_meta_t wait_meta;
+
+      assign counting = p_out.ready && !p_out.valid && p_out_count_q != p_written_q &&
+          p_headers_q == p_admitted_q && beats_owed_q == '0;
+
+      always_comb begin
+        found = 1'b0;
+        ahead = 0;
+        target = '0;
+        wait_entry = '0;
+        wait_meta = '0;
+        for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
+          if (!found && SERIAL_W'(index) < p_headers_q - p_fetched_q) begin
+            wait_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+            wait_meta = wait_entry[HDR_W+:$bits(bn_meta_t)];
+            if (wait_meta.route == ROUTE_FWD || wait_meta.route == ROUTE_INT) begin
+              found = 1'b1;
+              ahead = index;
+              target = p_fetched_q + SERIAL_W'(index);
+            end
+          end
+        end
+        if (target - p_pub_q < SERIAL_W'(8)) begin
+          visible = int'(target - p_pub_q) + 3;
+        end else if (target - p_pub_seen_q[0] < SERIAL_W'(8)) begin
+          visible = 2;
+        end else if (target - p_pub_seen_q[1] < SERIAL_W'(8)) begin
+          visible = 1;
+        end else begin
+          visible = 0;
+        end
+        if (dut.u_rd_p.head_valid_q && dut.u_rd_p.head_real) begin
+          wait_left = 0;
+        end else begin
+          wait_left = ((ahead > visible) ? ahead : visible) + 1;
+        end
+      end
+
+      always_comb begin
+        if (started && both_ran_q && counting) begin
+          assert (found || (dut.u_rd_p.head_valid_q && dut.u_rd_p.head_real));
+          assert (int'(p_wait_q) + wait_left + 1 <= int'(P_WAIT_BOUND));
+        end
+        if (started && both_ran_q && !counting) begin
+          assert (p_wait_q <= 4'(P_WAIT_BOUND));
+        end
+      end
+    end
+
+    // Sent count as the write half sees it, two synchronizer stages behind
+    logic [1:0][SERIAL_W-1:0] p_gone_seen_q;
+
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        p_gone_seen_q <= '0;
+      end else begin
+        p_gone_seen_q <= {p_gone_seen_q[0], both_ran_q ? p_gone_q : '0};
+      end
+    end
+
+    // Requester entries: a pending entry is not yet seen as sent and lies at
+    // or past the last write of each requester that maps to it, and a clear
+    // entry means every such write has gone
+    logic [1:0] req_hit;
+    logic [1:0][2:0] req_entry;
+    logic [1:0] req_met;
+
+    always_comb begin
+      for (int req = 0; req < 2; req++) begin
+        req_hit[req] = 1'b0;
+        req_entry[req] = 3'(NUM_RIDS);
+        for (int entry = int'(NUM_RIDS) - 1; entry >= 0; entry--) begin
+          if (rid_valid_q[entry] && rid_value_q[entry] == 2'(req)) begin
+            req_hit[req] = 1'b1;
+            req_entry[req] = 3'(entry);
+          end
+        end
+        req_met[req] = last_p_met_q[req] || met(last_p_of_q[req], p_gone_q);
+      end
+    end
+
+    always_comb begin
+      if (started && both_ran_q) begin
+        assert (dut.u_sent_sync.u_sync.stage_q[0] == gray(p_gone_seen_q[0]));
+        assert (dut.u_sent_sync.u_sync.stage_q[1] == gray(p_gone_seen_q[1]));
+        assert (p_gone_q - p_gone_seen_q[0] <= SERIAL_W'(1));
+        assert (p_gone_seen_q[0] - p_gone_seen_q[1] <= SERIAL_W'(1));
+        assert (p_gone_seen_q[1] - dut.u_ido.seen_q <= SERIAL_W'(1));
+        for (int req = 0; req < 2; req++) begin
+          if (!req_met[req]) begin
+            assert (met(last_p_of_q[req], p_written_q));
+            assert (last_p_of_q[req] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+          end
+          if (dut.u_ido.pending_q[req_entry[req]]) begin
+            assert (dut.u_ido.seq_q[req_entry[req]] != dut.u_ido.seen_q);
+            assert (met(dut.u_ido.seen_q, dut.u_ido.seq_q[req_entry[req]]));
+            assert (met(dut.u_ido.seq_q[req_entry[req]], p_written_q));
+            assert (req_met[req] || met(last_p_of_q[req], dut.u_ido.seq_q[req_entry[req]]));
+          end else begin
+            assert (req_met[req]);
+          end
+        end
+      end
+      if (started && !both_ran_q) begin
+        assert (p_gone_seen_q == '0 && last_p_met_q == '1);
+        assert (dut.u_ido.pending_q == '0 && dut.u_ido.seen_q == '0);
+        if (dut.wr_state == RUN || dut.wr_state == READY) begin
+          assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
+        end
+      end
+    end
+
+    if (CHECKS[2]) begin : g_np
+      localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
+      localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1;
+      localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t);
+      localparam logic [1:0] NP_EMPTY = 2'd0;
+      localparam logic [1:0] NP_ALLOC = 2'd2;
+
+      function automatic logic [NP_CW-1:0] gray_np(input logic [NP_CW-1:0] value);
+        return value ^ (value >> 1);
+      endfunction
+
+      logic [SERIAL_W-1:0] np_pub;
+      logic [1:0][SERIAL_W-1:0] np_pub_seen_q;
+      logic [SERIAL_W-1:0] np_req_q;
+      logic [SERIAL_W-1:0] np_arrived;
+      logic [SERIAL_W-1:0] np_fetch_q;
+      logic [SERIAL_W-1:0] np_retired;
+      logic [2:0][SERIAL_W-1:0] np_rel_seen_q;
+      logic np_head;
+      logic [GHOST_DEPTH-1:0][2:0] np_age_q;
+
+      initial begin
+        if (2 ** NP_IDX_W != NP_DEPTH) begin
+          $error("bn_ord_fv: the non-posted induction needs a power-of-two queue");
+        end
+      end
+
+      assign np_pub = np_written_q - SERIAL_W'(dut.u_wr.np_publish);
+      assign np_arrived = np_req_q - SERIAL_W'(dut.u_np_clr.install_q);
+      assign np_head = dut.u_rd_np.state_q != NP_EMPTY;
+      assign np_retired = np_fetch_q - SERIAL_W'(np_head);
+
+      // Ghost counts of the non-posted crossing, and the age of each entry
+      always_ff @(posedge wr_clk) begin
+        if (wr_rst) begin
+          np_pub_seen_q <= '0;
+          np_req_q <= '0;
+          np_fetch_q <= '0;
+          np_rel_seen_q <= '0;
+          np_age_q <= '0;
+        end else begin
+          np_pub_seen_q <= {np_pub_seen_q[0], np_pub};
+          np_req_q <= np_req_q + SERIAL_W'(dut.rd_run && dut.np_order_re);
+          np_fetch_q <= np_fetch_q + SERIAL_W'(dut.rd_run && dut.np_hdr_re);
+          np_rel_seen_q <= {np_rel_seen_q[1:0], np_retired};
+          for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
+            if (np_real && np_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
+              np_age_q[slot] <= '0;
+            end else if (np_age_q[slot] != 3'd7) begin
+              np_age_q[slot] <= np_age_q[slot] + 1'b1;
+            end
+          end
+        end
+      end
+
+      // An entry's ordering need is met, or it lies ahead of the gone count
+      function automatic logic np_ghost_met(input logic [SERIAL_W-1:0] serial);
+        return np_met_q[GHOST_W'(serial)] || met(np_need_q[GHOST_W'(serial)], p_gone_q);
+      endfunction
+
+      // Order word of a written entry against its ghost need and age
+      function automatic logic np_word_ok(input logic [2*SERIAL_W:0] word,
+                                          input logic [SERIAL_W-1:0] serial);
+        logic wait_bit;
+        logic [SERIAL_W-1:0] anchor;
+        logic [SERIAL_W-1:0] snap;
+        logic [SERIAL_W-1:0] need;
+        logic [2:0] age;
+        logic ok;
+        {wait_bit, anchor, snap} = word;
+        age = np_age_q[GHOST_W'(serial)];
+        ok = (anchor - p_gone_q <= SERIAL_W'(P_HDR_DEPTH)) || (p_gone_q - anchor <= SERIAL_W'(age));
+        ok = ok && (p_written_q - anchor <= SERIAL_W'(age));
+        need = np_need_q[GHOST_W'(serial)];
+        ok = ok && (np_ghost_met(serial) || met(need, anchor));
+        if (wait_bit) begin
+          ok = ok && met(snap, anchor) && (anchor - snap < SERIAL_W'(7));
+          ok = ok && (np_ghost_met(serial) || (anchor - need >= anchor - snap));
+        end else begin
+          ok = ok && np_ghost_met(serial);
+        end
+        return ok;
+      endfunction
+
+      logic [NP_ENTRY_W-1:0] np_entry;
+      bn_meta_t np_entry_meta;
+      logic [2*SERIAL_W:0] np_word;
+      logic [SERIAL_W-1:0] np_serial;
+      logic [NP_IDX_W-1:0] np_slot_idx;
+      bn_meta_t np_head_meta;
+
+      assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
+
+      always_comb begin
+        np_entry = '0;
+        np_entry_meta = '0;
+        np_word = '0;
+        np_serial = '0;
+        np_slot_idx = '0;
+        if (started && both_ran_q) begin
+          // Chain of counts, each at most a queue behind the next
+          assert (np_written_q - np_pub <= SERIAL_W'(1));
+          assert (np_pub - np_pub_seen_q[0] <= SERIAL_W'(NP_DEPTH));
+          assert (np_pub_seen_q[0] - np_pub_seen_q[1] <= SERIAL_W'(NP_DEPTH));
+          assert (np_pub_seen_q[1] - np_req_q <= SERIAL_W'(NP_DEPTH));
+          assert (np_req_q - np_arrived <= SERIAL_W'(1));
+          assert (np_arrived - np_fetch_q <= SERIAL_W'(NP_DEPTH));
+          assert (np_fetch_q - np_retired <= SERIAL_W'(1));
+          assert (np_retired - np_rel_seen_q[0] <= SERIAL_W'(NP_DEPTH));
+          assert (np_rel_seen_q[0] - np_rel_seen_q[1] <= SERIAL_W'(NP_DEPTH));
+          assert (np_rel_seen_q[1] - np_rel_seen_q[2] <= SERIAL_W'(NP_DEPTH));
+          assert (np_written_q - np_rel_seen_q[2] <= SERIAL_W'(NP_DEPTH));
+          assert (np_admitted_q - np_headers_q <= SERIAL_W'(NP_DEPTH));
+          assert (np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2] <=
+                  SERIAL_W'(NP_DEPTH));
+          assert (np_retired == np_out_count_q + SERIAL_W'(np_out.valid));
+
+          // Write half
+          assert (dut.u_wr.np_open_q == NP_CW'(np_admitted_q - np_headers_q));
+          assert (dut.u_wr.np_idx_q == NP_IDX_W'(np_written_q));
+          assert (dut.u_wr.np_used_q ==
+                  NP_CW'(np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2]));
+          assert (dut.u_wr.np_rel_q == NP_CW'(np_rel_seen_q[2]));
+          if (dut.u_wr.quiet_q == '0) begin
+            assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
+          end else begin
+            assert (ing.np_free == '0);
+          end
+
+          // Crossing counts
+          assert (dut.u_np_pub.count_q == NP_CW'(np_pub));
+          assert (dut.u_np_pub.pending_q == '0);
+          assert (dut.u_np_pub.gray_q == gray_np(dut.u_np_pub.count_q));
+          assert (dut.u_np_pub_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_pub_seen_q[0])));
+          assert (dut.u_np_pub_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_pub_seen_q[1])));
+          assert (dut.u_np_rel.count_q == NP_CW'(np_retired));
+          assert (dut.u_np_rel.pending_q == '0);
+          assert (dut.u_np_rel.gray_q == gray_np(dut.u_np_rel.count_q));
+          assert (dut.u_np_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
+          assert (dut.u_np_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
+
+          // Cleared flags
+          assert (dut.u_np_clr.requested_q == NP_CW'(np_req_q));
+          assert (dut.u_np_clr.request_idx_q == NP_IDX_W'(np_req_q));
+          assert (dut.u_np_clr.arrived_q == NP_CW'(np_arrived));
+          if (dut.u_np_clr.install_q) begin
+            assert (dut.u_np_clr.install_idx_q == NP_IDX_W'(np_arrived));
+            assert (np_word_ok(dut.np_order_rdata, np_arrived));
+            assert (np_age_q[GHOST_W'(np_arrived)] <= 3'd5);
+          end
+
+          // Read half
+          assert (dut.u_rd_np.fetched_q == NP_CW'(np_fetch_q));
+          assert (dut.u_rd_np.fetch_idx_q == NP_IDX_W'(np_fetch_q));
+          assert (dut.u_rd_np.retired_q == NP_CW'(np_retired));
+          assert (dut.u_rd_np.state_q != 2'd3);
+          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (!dut.u_rd_np.refuse_q);
+          if (np_head) begin
+            assert (dut.u_rd_np.head_idx_q == NP_IDX_W'(np_retired));
+            assert (np_head_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_retired);
+            assert (np_head_meta.route == ROUTE_FWD || np_head_meta.route == ROUTE_INT);
+          end
+          if (dut.u_rd_np.state_q == NP_ALLOC) begin
+            assert (!np_out.valid);
+            assert (dut.u_np_clr.cleared_q[dut.u_rd_np.head_idx_q]);
+          end
+          if (np_out.valid) begin
+            assert (np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_out_count_q);
+            assert (np_ghost_met(np_out_count_q));
+          end
+
+          // Ghost needs of the live entries
+          for (int index = 0; index < int'(NP_DEPTH) + 1; index++) begin
+            np_serial = np_out_count_q + SERIAL_W'(index);
+            if (SERIAL_W'(index) < np_written_q - np_out_count_q && !np_ghost_met(np_serial)) begin
+              assert (met(np_need_q[GHOST_W'(np_serial)], p_written_q));
+              assert (np_need_q[GHOST_W'(np_serial)] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+            end
+          end
+
+          // Entries in the arrays, oldest first
+          for (int index = 0; index < int'(NP_DEPTH); index++) begin
+            np_serial = np_retired + SERIAL_W'(index);
+            np_slot_idx = NP_IDX_W'(np_serial);
+            if (SERIAL_W'(index) < np_written_q - np_retired) begin
+              np_entry = dut.u_np_hdr_array.g_slice[0].mem[np_slot_idx];
+              np_entry_meta = np_entry[HDR_W+:$bits(bn_meta_t)];
+              assert (np_entry_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_serial);
+              assert (np_entry_meta.route == ROUTE_FWD || np_entry_meta.route == ROUTE_INT);
+            end
+            if (SERIAL_W'(index) < np_arrived - np_retired) begin
+              assert (dut.u_np_clr.cleared_q[np_slot_idx] != dut.u_np_clr.waiting_q[np_slot_idx]);
+              if (dut.u_np_clr.cleared_q[np_slot_idx]) begin
+                assert (np_ghost_met(np_serial));
+              end else begin
+                assert (!met(dut.u_np_clr.snap_q[np_slot_idx], p_gone_q));
+                assert (met(dut.u_np_clr.snap_q[np_slot_idx], p_written_q));
+                assert (np_ghost_met(np_serial) ||
+                        met(np_need_q[GHOST_W'(np_serial)], dut.u_np_clr.snap_q[np_slot_idx]));
+              end
+            end
+          end
+
+          // Order words not yet read, with the age each stage allows
+          for (int index = 0; index < int'(NP_DEPTH); index++) begin
+            np_serial = np_req_q + SERIAL_W'(index);
+            if (SERIAL_W'(index) < np_written_q - np_req_q) begin
+              np_word = dut.u_np_order_array.g_slice[0].mem[NP_IDX_W'(np_serial)];
+              assert (np_word_ok(np_word, np_serial));
+              if (np_serial - np_pub < SERIAL_W'(8)) begin
+                assert (np_age_q[GHOST_W'(np_serial)] == 3'd0);
+              end else if (np_serial - np_pub_seen_q[0] < SERIAL_W'(8)) begin
+                assert (np_age_q[GHOST_W'(np_serial)] == 3'd1);
+              end else if (np_serial - np_pub_seen_q[1] < SERIAL_W'(8)) begin
+                assert (np_age_q[GHOST_W'(np_serial)] == 3'd2);
+              end else begin
+                assert (int'(np_age_q[GHOST_W'(np_serial)]) + index <= 4);
+              end
+            end
+          end
+        end
+
+        if (started && !both_ran_q) begin
+          assert (np_admitted_q == '0 && np_headers_q == '0 && np_written_q == '0);
+          assert (np_out_count_q == '0 && !np_out.valid && np_pub_seen_q == '0);
+          assert (np_req_q == '0 && np_fetch_q == '0 && np_rel_seen_q == '0);
+          assert (dut.u_rd_np.state_q == NP_EMPTY && !dut.u_np_clr.install_q);
+          assert (!dut.u_wr.np_publish);
+        end
+      end
+    end
+
+    if (CHECKS[3]) begin : g_cpl
+      localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH);
+      localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1;
+      localparam int unsigned CPL_ENTRY_W = HDR_W + $bits(bn_meta_t) + BEAT_CNT_W + DW_CNT_W;
+
+      function automatic logic [CH_CW-1:0] gray_cpl(input logic [CH_CW-1:0] value);
+        return value ^ (value >> 1);
+      endfunction
+
+      logic [SERIAL_W-1:0] cpl_pub;
+      logic [1:0][SERIAL_W-1:0] cpl_pub_seen_q;
+      logic [SERIAL_W-1:0] cpl_req_count_q;
+      logic [SERIAL_W-1:0] cpl_arrived;
+      logic [SERIAL_W-1:0] cpl_fetch_q;
+      logic [SERIAL_W-1:0] cpl_retired;
+      logic [2:0][SERIAL_W-1:0] cpl_rel_seen_q;
+      logic cpl_loading;
+      logic cpl_done_ro_q;
+      logic cpl_done_ido_q;
+      logic cpl_done_req_q;
+      logic [GHOST_DEPTH-1:0][2:0] cpl_age_q;
+      logic [NUM_RIDS-1:0] cpl_match;
+      logic [NUM_RIDS-1:0] cpl_done_match;
+
+      initial begin
+        if (2 ** CH_IDX_W != CPL_HDR_DEPTH) begin
+          $error("bn_ord_fv: the completion induction needs a power-of-two queue");
+        end
+      end
+
+      assign cpl_pub = cpl_written_q - SERIAL_W'(dut.u_wr_cpl.pub_q);
+      assign cpl_arrived = cpl_req_count_q - SERIAL_W'(dut.u_cpl_clr.install_q);
+      assign cpl_retired = cpl_fetch_q - SERIAL_W'(dut.u_rd_cpl.head_valid_q);
+      assign cpl_loading = dut.u_rd_cpl.beat_num_q != '0;
+
+      always_comb begin
+        for (int entry = 0; entry < int'(NUM_RIDS); entry++) begin
+          cpl_match[entry] = rid_valid_q[entry] && rid_value_q[entry] == {1'b0, cpl_req_q};
+          cpl_done_match[entry] = rid_valid_q[entry] && rid_value_q[entry] == {1'b0, cpl_done_req_q};
+        end
+      end
+
+      // Ghost counts of the completion crossing, the attributes of the last
+      // completion written, and the age of each order word
+      always_ff @(posedge wr_clk) begin
+        if (wr_rst) begin
+          cpl_pub_seen_q <= '0;
+          cpl_req_count_q <= '0;
+          cpl_fetch_q <= '0;
+          cpl_rel_seen_q <= '0;
+          cpl_done_ro_q <= 1'b0;
+          cpl_done_ido_q <= 1'b0;
+          cpl_done_req_q <= 1'b0;
+          cpl_age_q <= '0;
+        end else begin
+          cpl_pub_seen_q <= {cpl_pub_seen_q[0], cpl_pub};
+          cpl_req_count_q <= cpl_req_count_q + SERIAL_W'(dut.rd_run && dut.cpl_order_re);
+          cpl_fetch_q <= cpl_fetch_q + SERIAL_W'(dut.rd_run && dut.cpl_hdr_re);
+          cpl_rel_seen_q <= {cpl_rel_seen_q[1:0], cpl_retired};
+          if (cpl_done) begin
+            cpl_done_ro_q <= cpl_ro_q;
+            cpl_done_ido_q <= cpl_ido_q;
+            cpl_done_req_q <= cpl_req_q;
+          end
+          for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
+            if (cpl_done && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
+              cpl_age_q[slot] <= '0;
+            end else if (cpl_age_q[slot] != 3'd7) begin
+              cpl_age_q[slot] <= cpl_age_q[slot] + 1'b1;
+            end
+          end
+        end
+      end
+
+      function automatic logic cpl_ghost_met(input logic [SERIAL_W-1:0] serial);
+        return cpl_met_q[GHOST_W'(serial)] || met(cpl_need_q[GHOST_W'(serial)], p_gone_q);
+      endfunction
+
+      function automatic logic cpl_word_ok(input logic [2*SERIAL_W:0] word,
+                                           input logic [SERIAL_W-1:0] serial);
+        logic wait_bit;
+        logic [SERIAL_W-1:0] anchor;
+        logic [SERIAL_W-1:0] snap;
+        logic [SERIAL_W-1:0] need;
+        logic [2:0] age;
+        logic ok;
+        {wait_bit, anchor, snap} = word;
+        age = cpl_age_q[GHOST_W'(serial)];
+        ok = (anchor - p_gone_q <= SERIAL_W'(P_HDR_DEPTH)) || (p_gone_q - anchor <= SERIAL_W'(age));
+        ok = ok && (p_written_q - anchor <= SERIAL_W'(age));
+        need = cpl_need_q[GHOST_W'(serial)];
+        ok = ok && (cpl_ghost_met(serial) || met(need, anchor));
+        if (wait_bit) begin
+          ok = ok && met(snap, anchor) && (anchor - snap < SERIAL_W'(7));
+          ok = ok && (cpl_ghost_met(serial) || (anchor - need >= anchor - snap));
+        end else begin
+          ok = ok && cpl_ghost_met(serial);
+        end
+        return ok;
+      endfunction
+
+      logic [CPL_ENTRY_W-1:0] cpl_entry;
+      bn_meta_t cpl_entry_meta;
+      logic [2*SERIAL_W:0] cpl_word;
+      logic [SERIAL_W-1:0] cpl_serial;
+      logic [CH_IDX_W-1:0] cpl_slot_idx;
+      bn_meta_t cpl_head_meta;
+
+      assign cpl_head_meta = dut.cpl_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
+
+      always_comb begin
+        cpl_entry = '0;
+        cpl_entry_meta = '0;
+        cpl_word = '0;
+        cpl_serial = '0;
+        cpl_slot_idx = '0;
+        if (started && both_ran_q) begin
+          // Chain of counts
+          assert (cpl_written_q - cpl_pub <= SERIAL_W'(1));
+          assert (cpl_pub - cpl_pub_seen_q[0] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_pub_seen_q[0] - cpl_pub_seen_q[1] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_pub_seen_q[1] - cpl_req_count_q <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_req_count_q - cpl_arrived <= SERIAL_W'(1));
+          assert (cpl_arrived - cpl_fetch_q <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_fetch_q - cpl_retired <= SERIAL_W'(1));
+          assert (cpl_retired - cpl_rel_seen_q[0] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_rel_seen_q[0] - cpl_rel_seen_q[1] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_rel_seen_q[1] - cpl_rel_seen_q[2] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_written_q - cpl_rel_seen_q[2] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_out_count_q == cpl_retired + SERIAL_W'(cpl_loading) -
+                  SERIAL_W'(cpl_out.valid && cpl_out.sop));
+
+          // Completion source and write half
+          assert (cpl_beat_q < BEAT_CNT_W'(MAX_BEATS));
+          if (!cpl_long_q) assert (cpl_beat_q == '0);
+          if (cpl_long_q) assert (cpl_data_q);
+          assert (dut.u_wr_cpl.owner_q == (cpl_valid_q && cpl_beat_q != '0 ? 2'd1 : 2'd0));
+          assert (!dut.u_wr_cpl.last_regs_q);
+          if (cpl_valid_q && cpl_beat_q != '0) begin
+            assert (cpl_written_q - cpl_rel_seen_q[2] < SERIAL_W'(CPL_HDR_DEPTH));
+            assert (dut.u_wr_cpl.hdr_q == cpl_npt.hdr);
+            assert (dut.u_wr_cpl.meta_q.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_written_q);
+            assert (dut.u_wr_cpl.match_q == cpl_match);
+          end
+          assert (dut.u_wr_cpl.hdr_idx_q == CH_IDX_W'(cpl_written_q));
+          assert (dut.u_wr_cpl.hdr_used_q == CH_CW'(cpl_written_q - cpl_rel_seen_q[2]));
+          assert (dut.u_wr_cpl.hdr_rel_q == CH_CW'(cpl_rel_seen_q[2]));
+          if (dut.u_wr_cpl.room_q) begin
+            assert (cpl_written_q - cpl_rel_seen_q[2] < SERIAL_W'(CPL_HDR_DEPTH));
+          end
+          if (dut.u_wr_cpl.pub_q) begin
+            assert (dut.u_wr_cpl.pub_idx_q == CH_IDX_W'(cpl_pub));
+            assert (dut.u_wr_cpl.pub_ro_q == cpl_done_ro_q);
+            assert (dut.u_wr_cpl.pub_ido_q == cpl_done_ido_q);
+            assert (dut.u_wr_cpl.pub_match_q == cpl_done_match);
+            assert (cpl_age_q[GHOST_W'(cpl_pub)] == 3'd0);
+            assert (cpl_word_ok(dut.cpl_order_wdata, cpl_pub));
+          end
+
+          // Crossing counts
+          assert (dut.u_cpl_pub.count_q == CH_CW'(cpl_pub));
+          assert (dut.u_cpl_pub.pending_q == '0);
+          assert (dut.u_cpl_pub.gray_q == gray_cpl(dut.u_cpl_pub.count_q));
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[0] == gray_cpl(CH_CW'(cpl_pub_seen_q[0])));
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[1] == gray_cpl(CH_CW'(cpl_pub_seen_q[1])));
+          assert (dut.u_cpl_hdr_rel.count_q == CH_CW'(cpl_retired));
+          assert (dut.u_cpl_hdr_rel.pending_q == '0);
+          assert (dut.u_cpl_hdr_rel.gray_q == gray_cpl(dut.u_cpl_hdr_rel.count_q));
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] ==
+                  gray_cpl(CH_CW'(cpl_rel_seen_q[0])));
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] ==
+                  gray_cpl(CH_CW'(cpl_rel_seen_q[1])));
+
+          // Cleared flags
+          assert (dut.u_cpl_clr.requested_q == CH_CW'(cpl_req_count_q));
+          assert (dut.u_cpl_clr.request_idx_q == CH_IDX_W'(cpl_req_count_q));
+          assert (dut.u_cpl_clr.arrived_q == CH_CW'(cpl_arrived));
+          if (dut.u_cpl_clr.install_q) begin
+            assert (dut.u_cpl_clr.install_idx_q == CH_IDX_W'(cpl_arrived));
+            assert (cpl_word_ok(dut.cpl_order_rdata, cpl_arrived));
+            assert (cpl_age_q[GHOST_W'(cpl_arrived)] <= 3'd5);
+          end
+
+          // Read half and output stage
+          assert (dut.u_rd_cpl.fetched_q == CH_CW'(cpl_fetch_q));
+          assert (dut.u_rd_cpl.fetch_idx_q == CH_IDX_W'(cpl_fetch_q));
+          assert (dut.u_rd_cpl.retired_q == CH_CW'(cpl_retired));
+          assert (dut.u_rd_cpl.in_tlp_q == cpl_loading);
+          if (cpl_loading) begin
+            assert (dut.u_rd_cpl.head_valid_q);
+            assert (dut.u_rd_cpl.beat_num_q < dut.u_rd_cpl.head_out_beats);
+            assert (cpl_ghost_met(cpl_retired));
+          end
+          if (dut.u_rd_cpl.head_valid_q) begin
+            assert (dut.u_rd_cpl.head_idx_q == CH_IDX_W'(cpl_retired));
+            assert (cpl_head_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_retired);
+          end
+          if (cpl_out.valid) begin
+            assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] ==
+                    cpl_out_count_q - SERIAL_W'(!cpl_out.sop));
+            if (cpl_out.sop) assert (cpl_ghost_met(cpl_out_count_q));
+            if (cpl_loading) begin
+              assert (cpl_out.sop == (dut.u_rd_cpl.beat_num_q == BEAT_CNT_W'(1)));
+              assert (!cpl_out.eop);
+            end else begin
+              assert (cpl_out.eop);
+            end
+          end
+
+          // Ghost needs of the live entries
+          for (int index = 0; index < int'(CPL_HDR_DEPTH) + 1; index++) begin
+            cpl_serial = cpl_out_count_q + SERIAL_W'(index);
+            if (SERIAL_W'(index) < cpl_written_q - cpl_out_count_q && !cpl_ghost_met(cpl_serial)) begin
+              assert (met(cpl_need_q[GHOST_W'(cpl_serial)], p_written_q));
+              assert (cpl_need_q[GHOST_W'(cpl_serial)] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+            end
+          end
+
+          // Entries in the arrays, oldest first
+          for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
+            cpl_serial = cpl_retired + SERIAL_W'(index);
+            cpl_slot_idx = CH_IDX_W'(cpl_serial);
+            if (SERIAL_W'(index) < cpl_written_q - cpl_retired) begin
+              cpl_entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot_idx];
+              cpl_entry_meta = cpl_entry[HDR_W+:$bits(bn_meta_t)];
+              assert (cpl_entry_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_serial);
+            end
+            if (SERIAL_W'(index) < cpl_arrived - cpl_retired) begin
+              assert (dut.u_cpl_clr.cleared_q[cpl_slot_idx] != dut.u_cpl_clr.waiting_q[cpl_slot_idx]);
+              if (dut.u_cpl_clr.cleared_q[cpl_slot_idx]) begin
+                assert (cpl_ghost_met(cpl_serial));
+              end else begin
+                assert (!met(dut.u_cpl_clr.snap_q[cpl_slot_idx], p_gone_q));
+                assert (met(dut.u_cpl_clr.snap_q[cpl_slot_idx], p_written_q));
+                assert (cpl_ghost_met(cpl_serial) ||
+                        met(cpl_need_q[GHOST_W'(cpl_serial)], dut.u_cpl_clr.snap_q[cpl_slot_idx]));
+              end
+            end
+          end
+
+          // Order words not yet read, with the age each stage allows
+          for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
+            cpl_serial = cpl_req_count_q + SERIAL_W'(index);
+            if (SERIAL_W'(index) < cpl_pub - cpl_req_count_q) begin
+              cpl_word = dut.u_cpl_order_array.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
+              assert (cpl_word_ok(cpl_word, cpl_serial));
+              if (cpl_serial - cpl_pub_seen_q[0] < SERIAL_W'(8)) begin
+                assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd1);
+              end else if (cpl_serial - cpl_pub_seen_q[1] < SERIAL_W'(8)) begin
+                assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd2);
+              end else begin
+                assert (int'(cpl_age_q[GHOST_W'(cpl_serial)]) + index <= 4);
+              end
+            end
+          end
+        end
+
+        if (started && !both_ran_q) begin
+          assert (cpl_written_q == '0 && cpl_out_count_q == '0 && !cpl_out.valid);
+          assert (!cpl_valid_q && cpl_beat_q == '0 && cpl_pub_seen_q == '0);
+          assert (cpl_req_count_q == '0 && cpl_fetch_q == '0 && cpl_rel_seen_q == '0);
+          assert (!dut.u_rd_cpl.head_valid_q && !cpl_loading && !dut.u_rd_cpl.in_tlp_q);
+          assert (!dut.u_cpl_clr.install_q && !dut.u_wr_cpl.pub_q);
+          assert (dut.u_wr_cpl.owner_q == 2'd0 && dut.u_wr_cpl.hdr_idx_q == '0);
+          assert (dut.u_wr_cpl.hdr_used_q == '0 && dut.u_wr_cpl.hdr_rel_q == '0);
+        end
+      end
+    end
   end
 
-  // Traffic: every queue full, and the header read pointers of every queue
-  // wrapped. The data pointers and the crossing counts wrap only past the
-  // depth of the one-clock run.
+  // Traffic: every queue full, every pointer, crossing count and the posted
+  // sequence number wrapped, and TLPs of every class gone
   if (COVER) begin : g_cover
-    localparam int unsigned INDEX_WRAPS = 5;
+    localparam int unsigned RD_WRAPS = 13;
+    localparam int unsigned WR_WRAPS = 9;
 
     logic p_full_q;
     logic np_full_q;
     logic cpl_full_q;
     logic p_data_full_q;
     logic cpl_data_full_q;
-    logic [INDEX_WRAPS-1:0][7:0] index_value;
-    logic [INDEX_WRAPS-1:0][7:0] index_prev_q;
-    logic [INDEX_WRAPS-1:0] index_wrapped_q;
+    logic running;
+    logic [RD_WRAPS-1:0][7:0] rd_value;
+    logic [RD_WRAPS-1:0][7:0] rd_prev_q;
+    logic [RD_WRAPS-1:0] rd_wrapped_q;
+    logic [WR_WRAPS-1:0][7:0] wr_value;
+    logic [WR_WRAPS-1:0][7:0] wr_prev_q;
+    logic [WR_WRAPS-1:0] wr_wrapped_q;
+    logic [2:0][1:0] left_q;
+
+    assign running = !wr_rst && !rd_rst && dut.wr_run && dut.rd_run;
 
     always_ff @(posedge wr_clk) begin
       if (wr_rst) begin
@@ -1122,24 +1817,60 @@ module bn_ord_fv
       end
     end
 
-    // A write pointer wraps before its read pointer does. Read-half values are
-    // sampled in the write clock, which is the same clock here.
-    assign index_value = {
-      8'(dut.u_rd_p.hdr_idx_q),
-      8'(dut.u_np_clr.request_idx_q),
-      8'(dut.u_rd_np.fetch_idx_q),
+    // Read pointers 0 to 4, data read pointers 5 and 6, counts 7 to 12
+    assign rd_value = {
+      8'(dut.u_sent.count_q),
+      8'(dut.u_cpl_beat_rel.count_q),
+      8'(dut.u_cpl_hdr_rel.count_q),
+      8'(dut.u_np_rel.count_q),
+      8'(dut.u_p_beat_rel.count_q),
+      8'(dut.u_p_hdr_rel.count_q),
+      8'(dut.u_rd_cpl.data_idx_q),
+      8'(dut.u_rd_p.data_idx_q),
+      8'(dut.u_rd_cpl.fetch_idx_q),
       8'(dut.u_cpl_clr.request_idx_q),
-      8'(dut.u_rd_cpl.fetch_idx_q)
+      8'(dut.u_rd_np.fetch_idx_q),
+      8'(dut.u_np_clr.request_idx_q),
+      8'(dut.u_rd_p.hdr_idx_q)
+    };
+
+    // Write pointers 0 to 2, data write pointers 3 and 4, counts 5 to 7, and
+    // the posted sequence number 8
+    assign wr_value = {
+      8'(dut.u_ido.p_count_q),
+      8'(dut.u_cpl_pub.count_q),
+      8'(dut.u_np_pub.count_q),
+      8'(dut.u_p_pub.count_q),
+      8'(dut.u_wr_cpl.data_idx_q),
+      8'(dut.u_wr.data_idx_q),
+      8'(dut.u_wr_cpl.hdr_idx_q),
+      8'(dut.u_wr.np_idx_q),
+      8'(dut.u_wr.hdr_idx_q)
     };
 
     // Each of these only counts up, so a smaller value means it wrapped
-    always_ff @(posedge wr_clk) begin
-      index_prev_q <= index_value;
-      if (wr_rst || rd_rst || !dut.wr_run || !dut.rd_run) begin
-        index_wrapped_q <= '0;
+    always_ff @(posedge rd_clk) begin
+      rd_prev_q <= rd_value;
+      if (!running) begin
+        rd_wrapped_q <= '0;
+        left_q <= '0;
       end else begin
-        for (int index = 0; index < int'(INDEX_WRAPS); index++) begin
-          if (index_value[index] < index_prev_q[index]) index_wrapped_q[index] <= 1'b1;
+        for (int index = 0; index < int'(RD_WRAPS); index++) begin
+          if (rd_value[index] < rd_prev_q[index]) rd_wrapped_q[index] <= 1'b1;
+        end
+        if (p_out_take && left_q[0] != 2'd3) left_q[0] <= left_q[0] + 1'b1;
+        if (np_out_take && left_q[1] != 2'd3) left_q[1] <= left_q[1] + 1'b1;
+        if (cpl_out_take && left_q[2] != 2'd3) left_q[2] <= left_q[2] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge wr_clk) begin
+      wr_prev_q <= wr_value;
+      if (!running) begin
+        wr_wrapped_q <= '0;
+      end else begin
+        for (int index = 0; index < int'(WR_WRAPS); index++) begin
+          if (wr_value[index] < wr_prev_q[index]) wr_wrapped_q[index] <= 1'b1;
         end
       end
     end
@@ -1148,7 +1879,11 @@ module bn_ord_fv
       if (!rd_rst) begin
         cover (p_full_q && np_full_q && cpl_full_q);
         cover (p_data_full_q && cpl_data_full_q);
-        cover (&index_wrapped_q);
+        cover (&rd_wrapped_q[4:0] && &wr_wrapped_q[2:0]);
+        cover (&rd_wrapped_q[6:5] && &wr_wrapped_q[4:3]);
+        cover (&rd_wrapped_q[12:7] && &wr_wrapped_q[7:5]);
+        cover (wr_wrapped_q[8]);
+        cover (left_q == {3{2'd3}});
       end
     end
   end

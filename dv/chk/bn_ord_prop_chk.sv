@@ -35,10 +35,13 @@ module bn_ord_prop_chk
     input logic             p_moved,
     input logic             np_retire,
     input logic             np_load,
+    input logic [HDR_W-1:0] np_head_hdr,
     input logic             cpl_valid,
     input logic             cpl_ready,
     input logic             cpl_sop,
     input logic             cpl_skip,
+    input logic [HDR_W-1:0] cpl_out_hdr,
+    input logic [HDR_W-1:0] cpl_head_hdr,
     input logic             np_valid,
     input logic             np_ready,
     input logic             alloc_valid,
@@ -53,6 +56,8 @@ module bn_ord_prop_chk
 
   // Posted headers in write order, and the P count each NP or Cpl must see sent
   logic [HDR_W-1:0] p_expect[$];
+  logic [HDR_W-1:0] np_expect[$];
+  logic [HDR_W-1:0] cpl_expect[$];
   int unsigned np_need[$];
   int unsigned cpl_need[$];
   int unsigned last_p_of[bit [15:0]];
@@ -68,11 +73,15 @@ module bn_ord_prop_chk
   always @(posedge wr_clk) begin
     if (!active) begin
       p_expect.delete();
+      np_expect.delete();
+      cpl_expect.delete();
       np_need.delete();
       cpl_need.delete();
       last_p_of.delete();
       p_written <= 0;
     end else begin
+      if (real_np) np_expect.push_back(hdr);
+      if (cpl_take) cpl_expect.push_back(cpl_hdr_in);
       if (real_np) begin
         if (hdr_ido(hdr)) begin
           np_need.push_back(last_p_of.exists(hdr_req_id(hdr)) ? last_p_of[hdr_req_id(hdr)] : 0);
@@ -113,6 +122,8 @@ module bn_ord_prop_chk
   logic p_take;
   logic cpl_start;
   logic [HDR_W-1:0] p_head;
+  logic [HDR_W-1:0] np_head;
+  logic [HDR_W-1:0] cpl_head;
   int unsigned np_head_need;
   int unsigned cpl_head_need;
   logic p_known;
@@ -127,6 +138,8 @@ module bn_ord_prop_chk
     np_known = np_need.size() != 0;
     cpl_known = cpl_need.size() != 0;
     p_head = p_known ? p_expect[0] : '0;
+    np_head = np_known ? np_expect[0] : '0;
+    cpl_head = cpl_known ? cpl_expect[0] : '0;
     np_head_need = np_known ? np_need[0] : 0;
     cpl_head_need = cpl_known ? cpl_need[0] : 0;
   end
@@ -134,8 +147,14 @@ module bn_ord_prop_chk
   always @(posedge rd_clk) begin
     if (active) begin
       if (p_take || rd_drop) void'(p_expect.pop_front());
-      if (np_retire) void'(np_need.pop_front());
-      if (cpl_start || cpl_skip) void'(cpl_need.pop_front());
+      if (np_retire) begin
+        void'(np_need.pop_front());
+        void'(np_expect.pop_front());
+      end
+      if (cpl_start || cpl_skip) begin
+        void'(cpl_need.pop_front());
+        void'(cpl_expect.pop_front());
+      end
     end
   end
 
@@ -145,6 +164,19 @@ module bn_ord_prop_chk
 
   a_drop_known :
   assert property (@(posedge rd_clk) disable iff (!active) rd_drop |-> p_known);
+
+  // Non-posted requests and completions leave once each and in write order
+  a_np_in_order :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      np_retire |-> np_known && np_head_hdr == np_head);
+
+  a_cpl_in_order :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      cpl_start |-> cpl_known && cpl_out_hdr == cpl_head);
+
+  a_cpl_skip_in_order :
+  assert property (@(posedge rd_clk) disable iff (!active)
+      cpl_skip |-> cpl_known && cpl_head_hdr == cpl_head);
 
   // An NP passes no earlier P unless IDO allows it
   a_np_after_p :
@@ -288,10 +320,13 @@ bind bn_ord bn_ord_prop_chk #(
     .p_moved(u_rd_p.load || u_rd_p.head_done),
     .np_retire(u_rd_np.retire),
     .np_load(u_rd_np.load),
+    .np_head_hdr(u_rd_np.head_hdr),
     .cpl_valid(cpl_out.valid),
     .cpl_ready(cpl_out.ready),
     .cpl_sop(cpl_out.sop),
     .cpl_skip(u_rd_cpl.skip),
+    .cpl_out_hdr(cpl_out.hdr),
+    .cpl_head_hdr(u_rd_cpl.head_hdr),
     .np_valid(np_out.valid),
     .np_ready(np_out.ready),
     .alloc_valid(alloc.valid),
