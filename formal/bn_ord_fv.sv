@@ -14,7 +14,8 @@ module bn_ord_fv
     parameter bit CLOCK_FAIR = 1'b1,
     parameter int unsigned CLOCK_RATIO_MAX = 3,
     parameter bit CONTAIN = 1'b0,
-    parameter bit COVER = 1'b0,
+    // Covers: 1 for full queues and header pointer wraps, 2 adds every wrap
+    parameter int unsigned COVER = 0,
     parameter bit HOLD = 1'b0,
     parameter int unsigned P_WAIT_BOUND = 8,
     parameter int unsigned HOLD_BOUND = 16,
@@ -446,6 +447,12 @@ module bn_ord_fv
   logic [SERIAL_W-1:0] cpl_need;
   logic cpl_met;
 
+  // Distance from b up to a, in serial space
+  function automatic logic [SERIAL_W-1:0] span(input logic [SERIAL_W-1:0] a,
+                                               input logic [SERIAL_W-1:0] b);
+    return a - b;
+  endfunction
+
   function automatic logic [SERIAL_W-1:0] gray(input logic [SERIAL_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
@@ -752,6 +759,8 @@ module bn_ord_fv
     // admission, each at most a queue behind the next
     localparam int unsigned P_CHAIN = 11;
     logic [P_CHAIN-1:0][SERIAL_W-1:0] p_chain;
+    int p_chain_sum;
+    int p_beat_sum;
 
     assign p_chain = {
       p_admitted_q,
@@ -845,11 +854,17 @@ module bn_ord_fv
     };
 
     always_comb begin
+      p_beat_sum = 0;
       if (started && both_ran_q) begin
         for (int link = 0; link < 6; link++) begin
           assert (p_beat_chain[link+1] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
           assert (p_beat_chain[6] - p_beat_chain[link] <= PD_CW'(P_DATA_BEATS));
         end
+        p_beat_sum = 0;
+        for (int link = 0; link < 6; link++) begin
+          p_beat_sum += int'(PD_CW'(p_beat_chain[link+1] - p_beat_chain[link]));
+        end
+        assert (p_beat_sum == int'(PD_CW'(p_beat_chain[6] - p_beat_chain[0])));
         assert (p_beats_queued <= P_DATA_BEATS);
         assert (int'(PD_CW'(p_beats_in_q - p_beats_freed_q)) == p_beats_queued);
         assert (dut.u_p_beat_rel.count_q + dut.u_p_beat_rel.pending_q == p_beats_freed_q);
@@ -894,19 +909,48 @@ module bn_ord_fv
       end
     end
 
+    function automatic logic [1:0] boot_state(input logic [4:0] step, input logic [4:0] ready_end);
+      if (step < 5'd3) return STOP;
+      else if (step < 5'd6) return CLEAR;
+      else if (step < ready_end) return READY;
+      else return RUN;
+    endfunction
+
     always_comb begin
       boot_step = boot_q - 5'd3;
-      if (boot_step < 5'd3) wr_boot_state = STOP;
-      else if (boot_step < 5'd6) wr_boot_state = CLEAR;
-      else if (boot_step < 5'd13) wr_boot_state = READY;
-      else wr_boot_state = RUN;
-      if (boot_step < 5'd3) rd_boot_state = STOP;
-      else if (boot_step < 5'd6) rd_boot_state = CLEAR;
-      else if (boot_step < 5'd9) rd_boot_state = READY;
-      else rd_boot_state = RUN;
+      wr_boot_state = boot_state(boot_step, 5'd13);
+      rd_boot_state = boot_state(boot_step, 5'd9);
+    end
+
+    // Each half's state as its peer's synchronizer holds it, one and two
+    // cycles back, and the crossing synchronizers against the ghost counts
+    always_comb begin
+      if (started) begin
+        assert (rd_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd9) : RUN));
+        assert (rd_state_seen_q[1] == ((boot_step >= 5'd2) ? boot_state(boot_step - 5'd2, 5'd9) : RUN));
+        assert (wr_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd13) : RUN));
+        assert (wr_state_seen_q[1] == ((boot_step >= 5'd2) ? boot_state(boot_step - 5'd2, 5'd13) : RUN));
+      end
+      if (started && both_ran_q) begin
+        for (int stage = 0; stage < 2; stage++) begin
+          assert (dut.u_p_pub_sync.u_sync.stage_q[stage] ==
+                  (PH_CW'(p_pub_seen_q[stage]) ^ (PH_CW'(p_pub_seen_q[stage]) >> 1)));
+          assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[stage] ==
+                  (PH_CW'(p_rel_seen_q[stage]) ^ (PH_CW'(p_rel_seen_q[stage]) >> 1)));
+          assert (dut.u_p_beat_rel_sync.u_sync.stage_q[stage] ==
+                  (p_beat_seen_q[stage] ^ (p_beat_seen_q[stage] >> 1)));
+        end
+      end
     end
 
     always_comb begin
+      if (!started && boot_q != '0) begin
+        assert (dut.wr_state == STOP || dut.wr_state == CLEAR);
+        assert (dut.rd_state == STOP || dut.rd_state == CLEAR);
+      end
+      if (!started && boot_q > 5'd1) begin
+        assert (dut.wr_state == STOP && dut.rd_state == STOP);
+      end
       assert (wr_start_q == rd_start_q);
       assert (wr_start_q == ((boot_q < 5'd3) ? 2'(boot_q) : 2'd3));
       if (started) begin
@@ -930,6 +974,42 @@ module bn_ord_fv
         assert (p_out_count_q == '0 && p_gone_q == '0 && tx_held_q == '0 && !p_mid_q);
         assert (!p_out.valid && !dut.u_rd_p.head_valid_q && dut.u_rd_p.beat_num_q == '0);
         assert (dut.u_rd_p.unsent_q == '0 && !dut.u_rd_p.in_tlp_q);
+        assert (p_beats_q == '0);
+        // Both halves have cleared their counts from the fourth step on, and
+        // the synchronizers hold the cleared values one and two steps later
+        if (boot_step >= 5'd3) begin
+          assert (dut.u_p_pub.count_q == '0 && dut.u_p_pub.pending_q == '0 && dut.u_p_pub.gray_q == '0);
+          assert (dut.u_np_pub.count_q == '0 && dut.u_np_pub.pending_q == '0 && dut.u_np_pub.gray_q == '0);
+          assert (dut.u_cpl_pub.count_q == '0 && dut.u_cpl_pub.pending_q == '0 && dut.u_cpl_pub.gray_q == '0);
+          assert (dut.u_p_hdr_rel.count_q == '0 && dut.u_p_hdr_rel.pending_q == '0 && dut.u_p_hdr_rel.gray_q == '0);
+          assert (dut.u_p_beat_rel.count_q == '0 && dut.u_p_beat_rel.pending_q == '0 && dut.u_p_beat_rel.gray_q == '0);
+          assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0 && dut.u_np_rel.gray_q == '0);
+          assert (dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 && dut.u_cpl_hdr_rel.gray_q == '0);
+          assert (dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 && dut.u_cpl_beat_rel.gray_q == '0);
+          assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0 && dut.u_sent.gray_q == '0);
+        end
+        if (boot_step >= 5'd4) begin
+          assert (dut.u_p_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_np_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
+        end
+        if (boot_step >= 5'd5) begin
+          assert (dut.u_p_pub_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_np_pub_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_cpl_pub_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
+          assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
+        end
         assert (dut.u_rd_p.hdr_idx_q == '0 && dut.u_rd_p.fetched_q == '0 && dut.u_rd_p.sent_q == '0);
         assert (dut.u_wr.admit_idx_q == '0 && dut.u_wr.hdr_idx_q == '0 && dut.u_wr.pub_idx_q == '0);
         assert (dut.u_wr.hdr_count_q == '0 && dut.u_wr.pub_count_q == '0);
@@ -1016,11 +1096,22 @@ module bn_ord_fv
 
     // Posted write half and the crossing against the ghost counts
     always_comb begin
+      p_chain_sum = 0;
       if (started && both_ran_q) begin
         for (int link = 0; link < P_CHAIN - 1; link++) begin
           assert (p_chain[link+1] - p_chain[link] <= SERIAL_W'(P_HDR_DEPTH));
           assert (p_chain[P_CHAIN-1] - p_chain[link] <= SERIAL_W'(P_HDR_DEPTH));
         end
+        assert (p_pub_q - p_pub_seen_q[0] <= SERIAL_W'(1));
+        assert (p_pub_seen_q[0] - p_pub_seen_q[1] <= SERIAL_W'(1));
+        assert (p_rel_count - p_rel_seen_q[0] <= SERIAL_W'(1));
+        assert (p_rel_seen_q[0] - p_rel_seen_q[1] <= SERIAL_W'(1));
+        assert (p_rel_seen_q[1] - p_rel_seen_q[2] <= SERIAL_W'(1));
+        p_chain_sum = 0;
+        for (int link = 0; link < P_CHAIN - 1; link++) begin
+          p_chain_sum += int'(span(p_chain[link+1], p_chain[link]));
+        end
+        assert (p_chain_sum == int'(span(p_chain[P_CHAIN-1], p_chain[0])));
 
         assert (dut.u_wr.p_open_q == PH_CW'(p_admitted_q - p_headers_q));
         assert (dut.u_wr.hdr_count_q == PH_CW'(p_headers_q));
@@ -1186,7 +1277,7 @@ module bn_ord_fv
           end
         end
         if (target - p_pub_q < SERIAL_W'(8)) begin
-          visible = int'(target - p_pub_q) + 3;
+          visible = int'(span(target, p_pub_q)) + 3;
         end else if (target - p_pub_seen_q[0] < SERIAL_W'(8)) begin
           visible = 2;
         end else if (target - p_pub_seen_q[1] < SERIAL_W'(8)) begin
@@ -1206,8 +1297,11 @@ module bn_ord_fv
           assert (found || (dut.u_rd_p.head_valid_q && dut.u_rd_p.head_real));
           assert (int'(p_wait_q) + wait_left + 1 <= int'(P_WAIT_BOUND));
         end
-        if (started && both_ran_q && !counting) begin
+        if (started) begin
           assert (p_wait_q <= 4'(P_WAIT_BOUND));
+        end
+        if (started && !both_ran_q) begin
+          assert (p_wait_q == '0);
         end
       end
     end
@@ -1246,6 +1340,14 @@ module bn_ord_fv
 
     always_comb begin
       if (started && both_ran_q) begin
+        if (dut.u_wr.quiet_q == '0) begin
+          assert (ing.p_hdr_free == 8'(P_HDR_DEPTH) - 8'(dut.u_wr.p_hdr_used_q));
+          assert (ing.p_beat_free == 8'(P_DATA_BEATS) - 8'(dut.u_wr.p_beat_used_q));
+        end else begin
+          assert (ing.p_hdr_free == '0 && ing.p_beat_free == '0);
+        end
+        assert (p_written_q - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+        assert (p_out_count_q - p_gone_q == tx_held_q + SERIAL_W'(p_mid_q));
         assert (dut.u_sent_sync.u_sync.stage_q[0] == gray(p_gone_seen_q[0]));
         assert (dut.u_sent_sync.u_sync.stage_q[1] == gray(p_gone_seen_q[1]));
         assert (p_gone_q - p_gone_seen_q[0] <= SERIAL_W'(1));
@@ -1303,7 +1405,23 @@ module bn_ord_fv
         end
       end
 
+      logic [10:0][SERIAL_W-1:0] np_chain;
+      int np_chain_sum;
+
       assign np_pub = np_written_q - SERIAL_W'(dut.u_wr.np_publish);
+      assign np_chain = {
+        np_rel_seen_q[2],
+        np_rel_seen_q[1],
+        np_rel_seen_q[0],
+        np_retired,
+        np_fetch_q,
+        np_arrived,
+        np_req_q,
+        np_pub_seen_q[1],
+        np_pub_seen_q[0],
+        np_pub,
+        np_written_q
+      };
       assign np_arrived = np_req_q - SERIAL_W'(dut.u_np_clr.install_q);
       assign np_head = dut.u_rd_np.state_q != NP_EMPTY;
       assign np_retired = np_fetch_q - SERIAL_W'(np_head);
@@ -1370,6 +1488,7 @@ module bn_ord_fv
       assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
       always_comb begin
+        np_chain_sum = 0;
         np_entry = '0;
         np_entry_meta = '0;
         np_word = '0;
@@ -1377,17 +1496,19 @@ module bn_ord_fv
         np_slot_idx = '0;
         if (started && both_ran_q) begin
           // Chain of counts, each at most a queue behind the next
-          assert (np_written_q - np_pub <= SERIAL_W'(1));
-          assert (np_pub - np_pub_seen_q[0] <= SERIAL_W'(NP_DEPTH));
-          assert (np_pub_seen_q[0] - np_pub_seen_q[1] <= SERIAL_W'(NP_DEPTH));
-          assert (np_pub_seen_q[1] - np_req_q <= SERIAL_W'(NP_DEPTH));
-          assert (np_req_q - np_arrived <= SERIAL_W'(1));
-          assert (np_arrived - np_fetch_q <= SERIAL_W'(NP_DEPTH));
-          assert (np_fetch_q - np_retired <= SERIAL_W'(1));
-          assert (np_retired - np_rel_seen_q[0] <= SERIAL_W'(NP_DEPTH));
-          assert (np_rel_seen_q[0] - np_rel_seen_q[1] <= SERIAL_W'(NP_DEPTH));
-          assert (np_rel_seen_q[1] - np_rel_seen_q[2] <= SERIAL_W'(NP_DEPTH));
+          for (int link = 0; link < 10; link++) begin
+            if (link != 3 && link != 5) assert (span(np_chain[link], np_chain[link+1]) <= SERIAL_W'(1));
+          end
+          np_chain_sum = 0;
+          for (int link = 0; link < 10; link++) begin
+            np_chain_sum += int'(span(np_chain[link], np_chain[link+1]));
+          end
+          assert (np_chain_sum == int'(span(np_chain[0], np_chain[10])));
           assert (np_written_q - np_rel_seen_q[2] <= SERIAL_W'(NP_DEPTH));
+          assert (np_written_q - np_pub <= SERIAL_W'(1));
+          assert (np_req_q - np_arrived <= SERIAL_W'(1));
+          assert (np_fetch_q - np_retired <= SERIAL_W'(1));
+          assert (np_written_q - np_out_count_q <= SERIAL_W'(NP_DEPTH + 1));
           assert (np_admitted_q - np_headers_q <= SERIAL_W'(NP_DEPTH));
           assert (np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2] <=
                   SERIAL_W'(NP_DEPTH));
@@ -1539,7 +1660,23 @@ module bn_ord_fv
         end
       end
 
+      logic [10:0][SERIAL_W-1:0] cpl_chain;
+      int cpl_chain_sum;
+
       assign cpl_pub = cpl_written_q - SERIAL_W'(dut.u_wr_cpl.pub_q);
+      assign cpl_chain = {
+        cpl_rel_seen_q[2],
+        cpl_rel_seen_q[1],
+        cpl_rel_seen_q[0],
+        cpl_retired,
+        cpl_fetch_q,
+        cpl_arrived,
+        cpl_req_count_q,
+        cpl_pub_seen_q[1],
+        cpl_pub_seen_q[0],
+        cpl_pub,
+        cpl_written_q
+      };
       assign cpl_arrived = cpl_req_count_q - SERIAL_W'(dut.u_cpl_clr.install_q);
       assign cpl_retired = cpl_fetch_q - SERIAL_W'(dut.u_rd_cpl.head_valid_q);
       assign cpl_loading = dut.u_rd_cpl.beat_num_q != '0;
@@ -1620,6 +1757,7 @@ module bn_ord_fv
       assign cpl_head_meta = dut.cpl_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
       always_comb begin
+        cpl_chain_sum = 0;
         cpl_entry = '0;
         cpl_entry_meta = '0;
         cpl_word = '0;
@@ -1627,17 +1765,19 @@ module bn_ord_fv
         cpl_slot_idx = '0;
         if (started && both_ran_q) begin
           // Chain of counts
-          assert (cpl_written_q - cpl_pub <= SERIAL_W'(1));
-          assert (cpl_pub - cpl_pub_seen_q[0] <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_pub_seen_q[0] - cpl_pub_seen_q[1] <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_pub_seen_q[1] - cpl_req_count_q <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_req_count_q - cpl_arrived <= SERIAL_W'(1));
-          assert (cpl_arrived - cpl_fetch_q <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_fetch_q - cpl_retired <= SERIAL_W'(1));
-          assert (cpl_retired - cpl_rel_seen_q[0] <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_rel_seen_q[0] - cpl_rel_seen_q[1] <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_rel_seen_q[1] - cpl_rel_seen_q[2] <= SERIAL_W'(CPL_HDR_DEPTH));
+          for (int link = 0; link < 10; link++) begin
+            if (link != 3 && link != 5) assert (span(cpl_chain[link], cpl_chain[link+1]) <= SERIAL_W'(1));
+          end
+          cpl_chain_sum = 0;
+          for (int link = 0; link < 10; link++) begin
+            cpl_chain_sum += int'(span(cpl_chain[link], cpl_chain[link+1]));
+          end
+          assert (cpl_chain_sum == int'(span(cpl_chain[0], cpl_chain[10])));
           assert (cpl_written_q - cpl_rel_seen_q[2] <= SERIAL_W'(CPL_HDR_DEPTH));
+          assert (cpl_written_q - cpl_pub <= SERIAL_W'(1));
+          assert (cpl_req_count_q - cpl_arrived <= SERIAL_W'(1));
+          assert (cpl_fetch_q - cpl_retired <= SERIAL_W'(1));
+          assert (cpl_written_q - cpl_out_count_q <= SERIAL_W'(CPL_HDR_DEPTH + 1));
           assert (cpl_out_count_q == cpl_retired + SERIAL_W'(cpl_loading) -
                   SERIAL_W'(cpl_out.valid && cpl_out.sop));
 
@@ -1781,7 +1921,7 @@ module bn_ord_fv
 
   // Traffic: every queue full, every pointer, crossing count and the posted
   // sequence number wrapped, and TLPs of every class gone
-  if (COVER) begin : g_cover
+  if (COVER != 0) begin : g_cover
     localparam int unsigned RD_WRAPS = 13;
     localparam int unsigned WR_WRAPS = 9;
 
@@ -1879,11 +2019,14 @@ module bn_ord_fv
       if (!rd_rst) begin
         cover (p_full_q && np_full_q && cpl_full_q);
         cover (p_data_full_q && cpl_data_full_q);
-        cover (&rd_wrapped_q[4:0] && &wr_wrapped_q[2:0]);
-        cover (&rd_wrapped_q[6:5] && &wr_wrapped_q[4:3]);
-        cover (&rd_wrapped_q[12:7] && &wr_wrapped_q[7:5]);
-        cover (wr_wrapped_q[8]);
-        cover (left_q == {3{2'd3}});
+        cover (&rd_wrapped_q[4:0]);
+        if (COVER > 1) begin
+          cover (&wr_wrapped_q[2:0]);
+          cover (&rd_wrapped_q[6:5] && &wr_wrapped_q[4:3]);
+          cover (&rd_wrapped_q[12:7] && &wr_wrapped_q[7:5]);
+          cover (wr_wrapped_q[8]);
+          cover (left_q == {3{2'd3}});
+        end
       end
     end
   end

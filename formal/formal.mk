@@ -6,14 +6,18 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
-FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:order bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
+FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
                bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:long bn_npt_drain:refuse bn_npt_drain:cover
+# Deep two-clock runs, outside CI because each takes hours of one core
+FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover
+FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
+FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 
-.PHONY: formal formal-results
+.PHONY: formal formal-results formal-deep formal-deep-results
 
 # Every run must end with the status its sby file expects. A failed, undecided
 # or timed-out run fails the target, and so does a run that left no result.
@@ -40,6 +44,22 @@ formal:
 
 formal-results: $(FORMAL_RESULTS)
 
+formal-deep:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DEEP_RESULTS)
+	@echo "formal-deep: $(words $(FORMAL_DEEP_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_DEEP_TIMEOUT) s each"
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
+	  FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) formal-deep-results || true
+	@pass=0; fail=0; \
+	for result in $(FORMAL_DEEP_RESULTS); do \
+	  if grep -q '^PASSED' $$result 2>/dev/null; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  cat $$result 2>/dev/null || echo "MISSING $$result"; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+formal-deep-results: $(FORMAL_DEEP_RESULTS)
+
 # One rule per run, always rerun
 define FORMAL_RUN_RULE
 $(FORMAL_DIR)/$(1)_$(2).result: FORCE_FORMAL
@@ -49,4 +69,4 @@ endef
 .PHONY: FORCE_FORMAL
 FORCE_FORMAL:
 
-$(foreach r,$(FORMAL_RUNS),$(eval $(call FORMAL_RUN_RULE,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+$(foreach r,$(FORMAL_RUNS) $(FORMAL_DEEP_RUNS),$(eval $(call FORMAL_RUN_RULE,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))

@@ -36,11 +36,9 @@ module bn_ord_prop_chk
     input logic             np_retire,
     input logic             np_load,
     input logic [HDR_W-1:0] np_head_hdr,
-    input logic             cpl_valid,
     input logic             cpl_ready,
-    input logic             cpl_sop,
     input logic             cpl_skip,
-    input logic [HDR_W-1:0] cpl_out_hdr,
+    input logic             cpl_leave,
     input logic [HDR_W-1:0] cpl_head_hdr,
     input logic             np_valid,
     input logic             np_ready,
@@ -120,7 +118,6 @@ module bn_ord_prop_chk
   end
 
   logic p_take;
-  logic cpl_start;
   logic [HDR_W-1:0] p_head;
   logic [HDR_W-1:0] np_head;
   logic [HDR_W-1:0] cpl_head;
@@ -131,7 +128,6 @@ module bn_ord_prop_chk
   logic cpl_known;
 
   assign p_take = p_valid && p_ready && p_sop;
-  assign cpl_start = cpl_valid && cpl_ready && cpl_sop;
 
   always_comb begin
     p_known = p_expect.size() != 0;
@@ -151,7 +147,7 @@ module bn_ord_prop_chk
         void'(np_need.pop_front());
         void'(np_expect.pop_front());
       end
-      if (cpl_start || cpl_skip) begin
+      if (cpl_leave || cpl_skip) begin
         void'(cpl_need.pop_front());
         void'(cpl_expect.pop_front());
       end
@@ -170,13 +166,12 @@ module bn_ord_prop_chk
   assert property (@(posedge rd_clk) disable iff (!active)
       np_retire |-> np_known && np_head_hdr == np_head);
 
+  // A completion leaves its queue when its first beat moves to the output
+  // stage or when it is skipped, and a later one can be skipped while an
+  // earlier one still waits in the output stage
   a_cpl_in_order :
   assert property (@(posedge rd_clk) disable iff (!active)
-      cpl_start |-> cpl_known && cpl_out_hdr == cpl_head);
-
-  a_cpl_skip_in_order :
-  assert property (@(posedge rd_clk) disable iff (!active)
-      cpl_skip |-> cpl_known && cpl_head_hdr == cpl_head);
+      cpl_leave || cpl_skip |-> cpl_known && cpl_head_hdr == cpl_head);
 
   // An NP passes no earlier P unless IDO allows it
   a_np_after_p :
@@ -186,7 +181,7 @@ module bn_ord_prop_chk
   // A Cpl passes no earlier P unless RO or IDO allows it
   a_cpl_after_p :
   assert property (@(posedge rd_clk) disable iff (!active)
-      cpl_start |-> cpl_known && p_gone >= cpl_head_need);
+      cpl_leave |-> cpl_known && p_gone >= cpl_head_need);
 
   // A visible P with credits and a free output moves on whatever NP and Cpl do
   int unsigned p_wait_cycles;
@@ -321,11 +316,9 @@ bind bn_ord bn_ord_prop_chk #(
     .np_retire(u_rd_np.retire),
     .np_load(u_rd_np.load),
     .np_head_hdr(u_rd_np.head_hdr),
-    .cpl_valid(cpl_out.valid),
     .cpl_ready(cpl_out.ready),
-    .cpl_sop(cpl_out.sop),
     .cpl_skip(u_rd_cpl.skip),
-    .cpl_out_hdr(cpl_out.hdr),
+    .cpl_leave(u_rd_cpl.load && u_rd_cpl.first),
     .cpl_head_hdr(u_rd_cpl.head_hdr),
     .np_valid(np_out.valid),
     .np_ready(np_out.ready),
