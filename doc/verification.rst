@@ -192,9 +192,12 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 900 seconds. The one-clock and cover runs of bn_ord use
-a 256-bit data bus with 16-beat data queues, so both data queues fill within
-the bounded depth. A proof holds in every reachable state. A bounded check
+time, each limited to 900 seconds. The bn_ord harness has 4 posted header
+slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
+completion header slots. The last two are below the minimum of the parameter
+table, which the RTL accepts, so the non-posted and completion pointers and
+counts wrap after few TLPs. The cover run of bn_ord uses a 256-bit data bus
+with 16-beat data queues, so both data queues fill within its depth. A proof holds in every reachable state. A bounded check
 covers every trace up to its depth in solver steps, and a two-clock step is
 half a clock period. A cover run must reach each of its cover statements
 within its depth. A run that fails, times out or ends undecided fails the
@@ -208,9 +211,8 @@ bn_npt       tags          prove  smtbmc yices     k = 4    Tags granted only fr
 bn_npt       age           bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
 bn_npt       contain       bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
 bn_npt       cover         cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       order         prove  smtbmc yices     k = 6    One clock, one reset: P leave once and in order, and the posted in-flight bounds hold
-bn_ord       one_clock     bmc    abc bmc3         36       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
-bn_ord       two_clock     bmc    abc bmc3         52       The same with two clocks, ratio at most 3
+bn_ord       one_clock     prove  smtbmc yices     k = @K@    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
+bn_ord       two_clock     bmc    abc bmc3         52       P, NP and Cpl leave once and in order, NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3
 bn_ord       stopped_clock bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
 bn_ord       contain       bmc    abc bmc3         34       Ordering up to and through containment
 bn_ord       hold          bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
@@ -223,6 +225,8 @@ bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
 bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_ord       deep_two      bmc    abc bmc3         150      Outside CI: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
+bn_ord       deep_cover    cover  smtbmc bitwuzla  150      Outside CI: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============= ====== ================ ======== ======================================================================
@@ -233,32 +237,60 @@ the free list, and each valid slot of the free list holds a free tag, each tag
 once. The hold run of bn_ord checks that the read half reaches its TLP
 boundary when its outputs are taken.
 
-The posted order proof is strengthened by invariants proved with it. With one
-clock and one reset, both held-reset handshakes take the same steps every
-time, so the harness pins each start-up step by its cycle count. Both halves
-run from the fourteenth cycle after reset, and the quiet period ends a cycle
-later. If the handshake changes, the induction step fails and the schedule
-must be read again from a cover trace. Every posted count, Gray count and
-synchronizer stage is matched against a wider ghost count, because a count one
-bit wider than its queue cannot order two counts. The harness walks the posted
-header queue from the output stage to the newest entry, and each entry must
-carry the next serial number and the beats admitted for it. Posted traffic in
-this proof starts once both halves run, and the bounded runs cover the cycles
-before that. With the header write address of the write half changed to the
-admission index in a copy of the RTL, the proof fails at the queue walk.
+The one-clock proof of bn_ord is strengthened by invariants proved with it.
+With one clock and one reset, both held-reset handshakes take the same steps
+every time, so the harness pins each start-up step by its cycle count, along
+with every count, pointer and synchronizer stage before traffic starts. Both
+halves run from the fourteenth cycle after reset, and the quiet period ends a
+cycle later. If the handshake changes, the induction step fails and the
+schedule must be read again from a cover trace. Every count, Gray count and
+synchronizer stage of the three queues is matched against a wider ghost
+count, because a count one bit wider than its queue cannot order two counts.
+The ghost counts of each queue, from admission to the released count seen by
+the write half, must stay in order, and a count that steps by one at most per
+cycle must stay within one of the count it follows. The harness walks the
+posted header queue from the output stage to the newest entry, and each entry
+must carry the next serial number and the beats admitted for it. Each
+non-posted and completion entry must carry its serial number in its slot.
 
-The tags proof, the one-clock handshake proofs, the posted order proof and
-the refusal proof are unbounded. NP and Cpl order, the posted wait and the
-bounds of bn_npt are bounded checks. For the posted wait, k-induction at
-length 10 and PDR did not close within 15 minutes. The one-clock run stops at
-depth 36, because the next step did not finish within 4 minutes. Within that
-depth the cover run fills every queue and wraps every header read pointer. The
-data pointers, the crossing counts and the posted sequence number wrap only
-later. The NP counts wrap at step 43, and 16 posted writes need four turns of
-the release loop, about 67 steps. NP and Cpl order across a wrap of the posted
-sequence number is therefore checked in simulation only (a_np_after_p,
-a_cpl_after_p). The proofs run with QUIET_CYCLES at 2, because the default
-quiet period would put the first TLP beyond every depth.
+For ordering, the harness keeps beside each non-posted and completion entry
+the last posted write it must see gone, as the specification defines it, and
+an age. Each order word in the crossing must carry a snapshot that lies
+between that need and its anchor, or no wait bit where the need is already
+met, and its anchor may lag the posted count by no more than its age. The age
+of a word is fixed by the stage it has reached. A waiting entry's snapshot
+lies ahead of the sent count, and a cleared entry's need is met. For ID-based
+ordering, the requester entry of each requester ID is pending exactly when
+its sequence number lies ahead of the write half's copy of the sent count,
+and then at or past the last write of that requester. For the posted wait,
+the harness computes how many cycles the oldest write not yet started needs
+to reach the output stage while the output is free and nothing is owed at the
+ingress: publishing goes one entry a cycle, the published count becomes
+visible to the read half three cycles later, and each discard entry ahead of
+it takes one cycle at the head. The wait count plus that number stays within
+the bound of 8 cycles.
+
+Traffic in the one-clock proof starts once both halves run. The bounded runs
+cover the cycles before that. With the header write address of the write half
+changed to the admission index in a copy of the RTL, the proof fails at the
+queue walk.
+
+The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
+and the refusal proof are unbounded. With two clocks, ordering is a bounded
+check at 52 steps, which fills every queue and wraps the header read pointers
+but no data pointer, no crossing count and not the posted sequence number.
+The bounds of bn_npt are bounded checks as well. The proofs run with
+QUIET_CYCLES at 2, because the default quiet period would put the first TLP
+beyond every bounded depth.
+
+``make formal-deep`` runs the two-clock check and a cover of it at 150 steps,
+with a 512-bit data bus, 16 posted and 12 completion data beats, the
+smallest the parameter table allows at that width. It is outside CI, because
+each run takes hours of one core. Its covers must reach, within that depth,
+every queue full, every header and data pointer wrapped, every crossing count
+wrapped, the posted sequence number wrapped and three TLPs of each class gone.
+In one clock the same covers are reached at steps @ONE@. Those depths in one
+clock were found with the same harness and are not part of any target.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
@@ -316,7 +348,14 @@ queue and the transmit port between bn_npt and the requester are not in this
 harness, and the down_drain test times the whole delivery.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
-simulation, including the free-list invariants and the handshake bound.
+simulation, including the free-list invariants and the handshake bound. The
+bn_ord checker compares the header of every posted, non-posted and completion
+TLP that leaves its queue with the one written (a_p_in_order, a_np_in_order,
+a_cpl_in_order), so a lost or duplicated TLP fails at the next departure. A
+completion leaves its queue when its first beat moves to the output stage or
+when it is skipped under containment, and a_cpl_after_p checks its wait at
+that point, because a later completion can be skipped while an earlier one
+still waits in the output stage.
 
 Murphi models
 =============
