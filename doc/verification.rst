@@ -303,11 +303,11 @@ header and data pointer wrapped, every crossing count wrapped, the posted
 sequence number wrapped and three TLPs of each class gone within the same
 depth. In one clock the covers reached all queues full at step 24, every
 header write pointer wrapped at step 27, every header read pointer wrapped at
-step 31, three TLPs of each class gone at step 41 and both data queues full at
-step 48. The data pointer, crossing
-count and sequence number covers were not reached by step 47, where that run
-was stopped, so neither depth is yet shown to be enough, and no deep run has
-been run to its end.
+step 31 and three TLPs of each class gone at step 41, and an earlier run of
+the first three covers alone found both data queues full at step 48. The data
+pointer, crossing count and sequence number covers were not reached by step
+47, where the run that carries them was stopped, so neither depth is yet
+shown to be enough, and no deep run has been run to its end.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
