@@ -21,7 +21,7 @@ test-top       Top-level tests, four parameter builds                           
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
-formal-deep    Full one-clock induction and deep runs of bn_ord, outside CI     Every run ends in PASS
+formal-deep    Deep two-clock runs of bn_ord, outside CI                        Every run ends in PASS
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -212,18 +212,14 @@ bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only f
 bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
 bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
 bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       order          prove  smtbmc yices     k = 6    One clock, one reset: P leave once and in order, and the posted in-flight bounds hold
-bn_ord       one_clock      bmc    abc bmc3         36       P, NP and Cpl leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles
-bn_ord       two_clock      bmc    abc bmc3         52       The same with two clocks, ratio at most 3, except the posted wait
+bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
+bn_ord       two_clock      bmc    abc bmc3         52       P, NP and Cpl leave once and in order and NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3
 bn_ord       stopped_clock  bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
 bn_ord       contain        bmc    abc bmc3         34       Ordering up to and through containment
 bn_ord       hold           bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
 bn_ord       cover          cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
-bn_ord       induct         prove  abc pdr          none     Outside CI, not closed: the properties of one_clock in every reachable state, with the invariants below
-bn_ord       deep_one       bmc    abc bmc3         100      Outside CI, not run to the end: the properties of one_clock at a 512-bit bus with 16 posted and 12 completion data beats
-bn_ord       deep_cover_one cover  smtbmc bitwuzla  100      Outside CI: at the size of deep_one, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
-bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at the size of deep_one
-bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: the covers of deep_cover_one with two clocks
+bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
+bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
 bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two      cover  smtbmc yices     40       Two clocks: the start handshake ends
 bn_ord_hold  single         prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
@@ -242,72 +238,71 @@ the free list, and each valid slot of the free list holds a free tag, each tag
 once. The hold run of bn_ord checks that the read half reaches its TLP
 boundary when its outputs are taken.
 
-The posted order proof is strengthened by invariants proved with it. With one
-clock and one reset, both held-reset handshakes take the same steps every
-time, so the harness pins each start-up step by its cycle count. Both halves
-run from the fourteenth cycle after reset, and the quiet period ends a cycle
-later. If the handshake changes, the induction step fails and the schedule
-must be read again from a cover trace. Every posted count, Gray count and
-synchronizer stage is matched against a wider ghost count, because a count one
-bit wider than its queue cannot order two counts. The harness walks the posted
-header queue from the output stage to the newest entry, and each entry must
-carry the next serial number and the beats admitted for it. Posted traffic in
-this proof starts once both halves run, and the bounded runs cover the cycles
-before that. With the header write address of the write half changed to the
-admission index in a copy of the RTL, the proof fails at the queue walk.
+The one-clock proof of bn_ord is strengthened by invariants proved with it,
+so it closes by induction of length 1. With one clock and one reset, both
+held-reset handshakes take the same steps every time, so the harness pins each
+start-up step by its cycle count, along with every count, pointer and
+synchronizer stage before traffic starts. Both halves run from the fourteenth
+cycle after reset, and the quiet period ends a cycle later. If the handshake
+changes, the induction step fails and the schedule must be read again from a
+cover trace. Every count, Gray count and synchronizer stage of the three
+queues is matched against a wider ghost count, because a count one bit wider
+than its queue cannot order two counts. The ghost counts of each queue, from
+admission to the released count seen by the write half, must stay in order,
+and a count that steps by one at most per cycle must stay within one of the
+count it follows. The harness walks the posted header queue from the output
+stage to the newest entry, and each entry must carry the next serial number
+and the beats admitted for it. Each non-posted and completion entry must
+carry its serial number in its slot.
 
-The induct run extends that proof to every property of the one-clock run. It
-adds the invariants below, which are switched on when the non-posted,
-completion or wait checks are. Every count, pointer and synchronizer stage of
-the three queues is pinned before traffic starts, and the ghost counts of each
-queue, from admission to the released count seen by the write half, must stay
-in order, each within one of the count it follows where it steps by one at
-most per cycle. Each non-posted and completion entry must carry its serial
-number in its slot. Beside each of them the harness keeps the last posted
-write it must see gone, as the specification defines it, and an age. An order
-word in the crossing must carry a snapshot between that need and its anchor,
-or no wait bit where the need is already met, and its anchor may lag the
-posted count by no more than its age, which is fixed by the stage the word has
-reached. A waiting entry's snapshot lies ahead of the sent count, and a
-cleared entry's need is met. For ID-based ordering, the requester entry of each
-requester ID is pending exactly when its sequence number lies ahead of the
-write half's copy of the sent count, and then at or past the last write of
-that requester. For the posted wait, the harness counts the cycles that the
-oldest write not yet started needs to reach the output stage while the output
-is free and nothing is owed at the ingress: publishing goes one entry a cycle,
-the published count is visible to the read half three cycles later, and each
-discard entry ahead of the write takes one cycle at the head. The wait count
-plus that number must stay within the bound of 8 cycles. The induct run has
-not closed. On a machine shared with layout runs, smtbmc with yices at
-induction lengths 1 and 2 ran 10 and 17 minutes without a result once the
-counterexamples to induction were removed, and abc pdr had proved 33 of its 436 assertions after 7 minutes of CPU time. It therefore runs outside CI, in
-``make formal-deep``.
+For ordering, the harness keeps beside each non-posted and completion entry
+the last posted write it must see gone, as the specification defines it, and
+an age. An order word in the crossing must carry a snapshot between that need
+and its anchor, or no wait bit where the need is already met, and its anchor
+may lag the posted count by no more than its age, which is fixed by the stage
+the word has reached. A waiting entry's snapshot lies ahead of the sent count,
+and a cleared entry's need is met. For ID-based ordering, the requester entry
+of each requester ID is pending exactly when its sequence number lies ahead of
+the write half's copy of the sent count, and then at or past the last write
+of that requester. For the posted wait, the harness counts the cycles that
+the oldest write not yet started needs to reach the output stage while the
+output is free and nothing is owed at the ingress: publishing goes one entry a
+cycle, the published count is visible to the read half three cycles later,
+and each discard entry ahead of the write takes one cycle at the head. The
+wait count plus that number must stay within the bound of 8 cycles.
 
-The tags proof, the posted order proof, the one-clock handshake proofs and
-the refusal proof are unbounded. NP and Cpl order, loss and duplication of NP
-and Cpl, the posted wait and the bounds of bn_npt are bounded checks. The
-one-clock run stops at depth 36, which fills every queue and wraps every
-header read pointer, but no data pointer, no crossing count and not the
+Traffic in the one-clock proof starts once both halves run, and the
+bounded runs (two_clock, contain) cover the cycles before that. @MUTANT@ The
+proof took 159 CPU seconds. It replaces a posted order proof of induction
+length 6 and a bounded run of all these properties to depth 36, which took
+133 and 45 CPU seconds on the same machine. With yices in place of bitwuzla,
+the same proof gave no result within 10 minutes.
+
+The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
+and the refusal proof are unbounded. With two clocks, ordering, loss and
+duplication are bounded checks at 52 steps, which fill every queue and wrap
+the header read pointers but no data pointer, no crossing count and not the
 posted sequence number. NP and Cpl order across a wrap of the posted sequence
-number is checked in CI by simulation only (a_np_after_p, a_cpl_after_p). The
-proofs run with QUIET_CYCLES at 2, because the default quiet period would put
-the first TLP beyond every bounded depth.
+number with two clocks is checked in CI by simulation only (a_np_after_p,
+a_cpl_after_p). The bounds of bn_npt are bounded checks as well. The proofs
+run with QUIET_CYCLES at 2, because the default quiet period would put the
+first TLP beyond every bounded depth.
 
-``make formal-deep`` runs induct and the deep runs, outside CI, because each
-takes hours of one core. The deep runs use a 512-bit data bus with 16 posted
-and 12 completion data beats, the smallest that the parameter table allows at
-that width, so the fewest beats wrap the data pointers. deep_one checks the
-properties of the one-clock run to depth 100 and deep_two those of the
-two-clock run to depth 150. Their covers must reach every queue full, every
-header and data pointer wrapped, every crossing count wrapped, the posted
-sequence number wrapped and three TLPs of each class gone within the same
-depth. In one clock the covers reached all queues full at step 24, every
-header write pointer wrapped at step 27, every header read pointer wrapped at
-step 31 and three TLPs of each class gone at step 41, and an earlier run of
-the first three covers alone found both data queues full at step 48. The data
+``make formal-deep`` runs the two-clock check and its covers to 150 steps,
+outside CI, because each run takes hours of one core. It uses a 512-bit data
+bus with 16 posted and 12 completion data beats, the smallest that the
+parameter table allows at that width, so the fewest beats wrap the data
+pointers. Its covers must reach every queue full, every header and data
+pointer wrapped, every crossing count wrapped, the posted sequence number
+wrapped and three TLPs of each class gone within that depth. The same covers
+in one clock at that size reached all queues full at step 24, every header
+write pointer wrapped at step 27, every header read pointer wrapped at step
+31 and three TLPs of each class gone at step 41, and an earlier run of the
+first three covers alone found both data queues full at step 48. The data
 pointer, crossing count and sequence number covers were not reached by step
-47, where the run that carries them was stopped, so neither depth is yet
-shown to be enough, and no deep run has been run to its end.
+47, where that run was stopped. A two-clock step is half a clock period, so
+150 steps allow about 75 cycles, which is not yet shown to be enough, and
+neither deep run has been run to its end.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves

@@ -1,14 +1,10 @@
 [tasks]
 cover
-order
 one_clock
 two_clock
 stopped_clock
 contain
 hold
-induct
-deep_one
-deep_cover_one
 deep_two
 deep_cover
 
@@ -16,10 +12,8 @@ deep_cover
 cover: mode cover
 cover: vcd off
 cover: depth 36
-order: mode prove
-order: depth 6
-one_clock: mode bmc
-one_clock: depth 36
+one_clock: mode prove
+one_clock: depth 1
 two_clock: mode bmc
 two_clock: depth 52
 two_clock: multiclock on
@@ -30,12 +24,6 @@ contain: mode bmc
 contain: depth 34
 hold: mode bmc
 hold: depth 40
-induct: mode prove
-deep_one: mode bmc
-deep_one: depth 100
-deep_cover_one: mode cover
-deep_cover_one: vcd off
-deep_cover_one: depth 100
 deep_two: mode bmc
 deep_two: depth 150
 deep_two: multiclock on
@@ -46,29 +34,21 @@ deep_cover: multiclock on
 
 [engines]
 cover: smtbmc --nomem bitwuzla
-order: smtbmc yices
-one_clock: abc bmc3
+one_clock: smtbmc bitwuzla
 two_clock: abc bmc3
 stopped_clock: abc bmc3
 contain: abc bmc3
 hold: abc bmc3
-induct: abc pdr
-deep_one: abc bmc3
-deep_cover_one: smtbmc --nomem bitwuzla
 deep_two: abc bmc3
 deep_cover: smtbmc --nomem bitwuzla
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
-order: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
-one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
+one_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 two_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 stopped_clock: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
-induct: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
-deep_one: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
-deep_cover_one: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=2 -G CHECKS=0 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
 deep_two: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
 deep_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G COVER=2 -G CHECKS=0 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv

@@ -6,14 +6,13 @@ FORMAL_DIR := $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
-FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:order bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
+FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
                bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:long bn_npt_drain:refuse bn_npt_drain:cover
-# The full one-clock induction and the deep runs, outside CI because each takes
-# hours of one core
-FORMAL_DEEP_RUNS := bn_ord:induct bn_ord:deep_one bn_ord:deep_cover_one bn_ord:deep_two bn_ord:deep_cover
+# Deep two-clock runs, outside CI because each takes hours of one core
+FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover
 FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
