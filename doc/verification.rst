@@ -272,8 +272,11 @@ and each discard entry ahead of the write takes one cycle at the head. The
 wait count plus that number must stay within the bound of 8 cycles.
 
 Traffic in the one-clock proof starts once both halves run, and the
-bounded runs (two_clock, contain) cover the cycles before that. @MUTANT@ The
-proof took 159 CPU seconds. It replaces a posted order proof of induction
+bounded runs (two_clock, contain) cover the cycles before that. With the tag
+request of a forwarded read started without its cleared flag, in a copy of the
+RTL, the induction step fails at the invariant that a read waiting for its tag
+is cleared. At length 1 a fault shows up this way rather than as a trace from
+reset. The proof took 159 CPU seconds. It replaces a posted order proof of induction
 length 6 and a bounded run of all these properties to depth 36, which took
 133 and 45 CPU seconds on the same machine. With yices in place of bitwuzla,
 the same proof gave no result within 10 minutes.
