@@ -198,12 +198,13 @@ slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
 completion header slots. The last two are below the minimum of the parameter
 table, which the RTL accepts, so the non-posted and completion pointers and
 counts wrap after few TLPs. The cover run of bn_ord uses a 256-bit data bus
-with 16-beat data queues, so both data queues fill within its depth. A proof holds in every reachable state. A bounded check
-covers every trace up to its depth in solver steps, and a two-clock step is
-half a clock period. A cover run must reach each of its cover statements
-within its depth. A run that fails, times out or ends undecided fails the
-target. A run named in ``dv/tests/known_issues.txt`` may end with a
-counterexample, and it is then listed apart.
+with 16-beat data queues, so both data queues fill within its depth. A proof
+holds in every reachable state. A bounded check covers every trace up to its
+depth in solver steps, and a two-clock step is half a clock period. A cover
+run must reach each of its cover statements within its depth. A run that
+fails, times out or ends undecided fails the target. A run named in
+``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
+listed apart.
 
 ============ ============== ====== ================ ======== ======================================================================
 Harness      Task           Mode   Engine           Depth    Properties
@@ -271,15 +272,16 @@ cycle, the published count is visible to the read half three cycles later,
 and each discard entry ahead of the write takes one cycle at the head. The
 wait count plus that number must stay within the bound of 8 cycles.
 
-Traffic in the one-clock proof starts once both halves run, and the
-bounded runs (two_clock, contain) cover the cycles before that. With the tag
-request of a forwarded read started without its cleared flag, in a copy of the
-RTL, the induction step fails at the invariant that a read waiting for its tag
-is cleared. At length 1 a fault shows up this way rather than as a trace from
-reset. The proof took 159 CPU seconds. It replaces a posted order proof of induction
-length 6 and a bounded run of all these properties to depth 36, which took
-133 and 45 CPU seconds on the same machine. With yices in place of bitwuzla,
-the same proof gave no result within 10 minutes.
+Traffic in the one-clock proof starts once both halves run, and the bounded
+runs (two_clock, contain) cover the cycles before that. With the tag request
+of a forwarded read started without its cleared flag, in a copy of the RTL,
+the induction step fails at the invariant that a read waiting for its tag is
+cleared. At length 1 a fault shows up this way rather than as a trace from
+reset. The proof took 152 and 159 CPU seconds in two runs. It replaces a
+posted order proof of induction length 6 and a bounded run of all these
+properties to depth 36, which took 133 and 45 CPU seconds on the same machine.
+With yices in place of bitwuzla, the same proof gave no result within 10
+minutes.
 
 The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
 and the refusal proof are unbounded. With two clocks, ordering, loss and
