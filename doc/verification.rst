@@ -281,7 +281,7 @@ reset. The proof took 152 and 159 CPU seconds in two runs. It replaces a
 posted order proof of induction length 6 and a bounded run of all these
 properties to depth 36, which took 133 and 45 CPU seconds on the same machine.
 With yices in place of bitwuzla, the same proof gave no result within 10
-minutes.
+minutes of wall-clock time on the same shared machine.
 
 The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
 and the refusal proof are unbounded. With two clocks, ordering, loss and
