@@ -273,15 +273,17 @@ and each discard entry ahead of the write takes one cycle at the head. The
 wait count plus that number must stay within the bound of 8 cycles.
 
 Traffic in the one-clock proof starts once both halves run, and the bounded
-runs (two_clock, contain) cover the cycles before that. With the tag request
-of a forwarded read started without its cleared flag, in a copy of the RTL,
-the induction step fails at the invariant that a read waiting for its tag is
-cleared. At length 1 a fault shows up this way rather than as a trace from
-reset. The proof took 152 and 159 CPU seconds in two runs. It replaces a
-posted order proof of induction length 6 and a bounded run of all these
-properties to depth 36, which took 133 and 45 CPU seconds on the same machine.
-With yices in place of bitwuzla, the same proof gave no result within 10
-minutes of wall-clock time on the same shared machine.
+runs (two_clock, contain) cover the cycles before that. Two faults, each
+applied to a copy of the RTL, make the induction step fail: a tag request for
+a forwarded read started without its cleared flag fails the invariant that a
+read waiting for its tag is cleared, and a completion's first beat loaded
+without its cleared flag fails the invariant that a completion starting at the
+output has its need met. At length 1 a fault shows up this way rather than as
+a trace from reset. The proof took 152 and 159 CPU seconds in two runs. It
+replaces a posted order proof of induction length 6 and a bounded run of all
+these properties to depth 36, which took 133 and 45 CPU seconds on the same
+machine. With yices in place of bitwuzla, the same proof gave no result within
+10 minutes of wall-clock time on the same shared machine.
 
 The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
 and the refusal proof are unbounded. With two clocks, ordering, loss and
