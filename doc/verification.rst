@@ -287,13 +287,14 @@ machine. With yices in place of bitwuzla, the same proof gave no result within
 
 The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
 and the refusal proof are unbounded. With two clocks, ordering, loss and
-duplication are bounded checks at 52 steps, which fill every queue and wrap
-the header read pointers but no data pointer, no crossing count and not the
-posted sequence number. NP and Cpl order across a wrap of the posted sequence
-number with two clocks is checked in CI by simulation only (a_np_after_p,
-a_cpl_after_p). The bounds of bn_npt are bounded checks as well. The proofs
-run with QUIET_CYCLES at 2, because the default quiet period would put the
-first TLP beyond every bounded depth.
+duplication are bounded checks at 52 steps, about 26 cycles of each clock. In
+one clock none of the data pointers, crossing counts or the posted sequence
+number wraps within 36 steps, so none wraps in the two-clock run either. NP
+and Cpl order across a wrap of the posted sequence number with two clocks is
+checked in CI by simulation only (a_np_after_p, a_cpl_after_p). The bounds of
+bn_npt are bounded checks as well. The proofs run with QUIET_CYCLES at 2,
+because the default quiet period would put the first TLP beyond every bounded
+depth.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
