@@ -11,21 +11,28 @@ set input_min [expr {0.05 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
 set output_min [expr {-0.05 * $clk_period}]
 
+# Sort the ports by side
+# A port of neither side stops the run, because it would go untimed. The reset inputs get
+# budgets as well, so that every port has both delays, and the false path below overrides them.
+proc bn_port_side {name} {
+  if {![regexp {^([ab])_} $name -> side]} {
+    error "constraints: port $name belongs to neither side"
+  }
+  return $side
+}
+
+set ports [dict create a_in {} a_out {} b_in {} b_out {}]
+foreach port [all_inputs -no_clocks] {
+  dict lappend ports [bn_port_side [get_full_name $port]]_in $port
+}
+foreach port [all_outputs] {
+  dict lappend ports [bn_port_side [get_full_name $port]]_out $port
+}
+
 # Apply the budgets to every port of a side against its own clock
 foreach side {a b} {
-  set inputs {}
-  set outputs {}
-  foreach port [all_inputs -no_clocks] {
-    set name [get_full_name $port]
-    if {[string match "${side}_*" $name] && $name ne "${side}_rst_n"} {
-      lappend inputs $port
-    }
-  }
-  foreach port [all_outputs] {
-    if {[string match "${side}_*" [get_full_name $port]]} {
-      lappend outputs $port
-    }
-  }
+  set inputs [dict get $ports ${side}_in]
+  set outputs [dict get $ports ${side}_out]
   set_input_delay -clock clk_$side -max $input_max $inputs
   set_input_delay -clock clk_$side -min $input_min $inputs
   set_output_delay -clock clk_$side -max $output_max $outputs
@@ -55,7 +62,9 @@ proc bn_crossing_cells {patterns} {
 set crossing_a [bn_crossing_cells {
   u_sync_to_a.* u_sync_cfg_to_a.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
+  u_ord_ab.u_hold_wr.u_sync_peer_rst.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
+  u_ord_ba.u_hold_rd.u_sync_peer_rst.*
   u_ord_ba.*_array.rdata*
 }]
 
@@ -63,14 +72,17 @@ set crossing_a [bn_crossing_cells {
 set crossing_b [bn_crossing_cells {
   u_sync_to_b.* u_sync_cfg_to_b.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
+  u_ord_ba.u_hold_wr.u_sync_peer_rst.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
+  u_ord_ab.u_hold_rd.u_sync_peer_rst.*
   u_ord_ab.*_array.rdata*
 }]
 
 # Clock domain crossings
 # The clocks come from separate controllers with no fixed phase. Every path between them
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
-# configuration bit) or at the read register of a dual-clock array. These paths are held
+# configuration bit), at the reset synchronizer that catches the other half's reset in a
+# held-reset handshake, or at the read register of a dual-clock array. These paths are held
 # to one period of data path delay, without clock latency. A Gray count then changes at
 # its receiver one bit at a time, and array data have settled before the published count
 # that releases their read has passed the receiver's two synchronizer stages. The lists
