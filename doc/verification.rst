@@ -21,6 +21,7 @@ test-top       Top-level tests, four parameter builds                           
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
+formal-deep    Deep two-clock runs of bn_ord, outside CI                        Every run ends in PASS
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -193,42 +194,47 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 900 seconds. The one-clock and cover runs of bn_ord use
-a 256-bit data bus with 16-beat data queues, so both data queues fill within
-the bounded depth. A proof holds in every reachable state. A bounded check
-covers every trace up to its depth in solver steps, and a two-clock step is
-half a clock period. A cover run must reach each of its cover statements
-within its depth. A run that fails, times out or ends undecided fails the
-target. A run named in ``dv/tests/known_issues.txt`` may end with a
-counterexample, and it is then listed apart.
+time, each limited to 900 seconds. The bn_ord harness has 4 posted header
+slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
+completion header slots. The last two are below the minimum of the parameter
+table, which the RTL accepts, so the non-posted and completion pointers and
+counts wrap after few TLPs. The cover run of bn_ord uses a 256-bit data bus
+with 16-beat data queues, so both data queues fill within its depth. A proof
+holds in every reachable state. A bounded check covers every trace up to its
+depth in solver steps, and a two-clock step is half a clock period. A cover
+run must reach each of its cover statements within its depth. A run that
+fails, times out or ends undecided fails the target. A run named in
+``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
+listed apart.
 
-============ ============= ====== ================ ======== ======================================================================
-Harness      Task          Mode   Engine           Depth    Properties
-============ ============= ====== ================ ======== ======================================================================
-bn_npt       tags          prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
-bn_npt       age           bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
-bn_npt       contain       bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
-bn_npt       cover         cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       order         prove  smtbmc yices     k = 6    One clock, one reset: P leave once and in order, and the posted in-flight bounds hold
-bn_ord       one_clock     bmc    abc bmc3         36       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
-bn_ord       two_clock     bmc    abc bmc3         52       The same with two clocks, ratio at most 3
-bn_ord       stopped_clock bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
-bn_ord       contain       bmc    abc bmc3         34       Ordering up to and through containment
-bn_ord       hold          bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
-bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
-bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
-bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
-bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 47)
-bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 37)
-bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
-bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
-bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
-bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half runs or starts a TLP on a value sampled before a reset of the other half
-bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
-bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
-bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
-============ ============= ====== ================ ======== ======================================================================
+============ ============== ====== ================ ======== ======================================================================
+Harness      Task           Mode   Engine           Depth    Properties
+============ ============== ====== ================ ======== ======================================================================
+bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
+bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
+bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
+bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
+bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
+bn_ord       two_clock      bmc    abc bmc3         52       P, NP and Cpl leave once and in order and NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3
+bn_ord       stopped_clock  bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
+bn_ord       contain        bmc    abc bmc3         34       Ordering up to and through containment
+bn_ord       hold           bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
+bn_ord       cover          cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
+bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
+bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
+bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
+bn_ord_hold  cover_two      cover  smtbmc yices     40       Two clocks: the start handshake ends
+bn_ord_hold  recover_wr     bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 47)
+bn_ord_hold  recover_rd     bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 37)
+bn_ord_hold  single         prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
+bn_ord_hold  one_clock      prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
+bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
+bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
+bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half runs or starts a TLP on a value sampled before a reset of the other half
+bn_ord_drain long           bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
+============ ============== ====== ================ ======== ======================================================================
 
 The tags proof is strengthened by invariants proved with it: a tag is owned
 exactly when its state is not free, the number of free tags equals the fill of
@@ -236,32 +242,80 @@ the free list, and each valid slot of the free list holds a free tag, each tag
 once. The hold run of bn_ord checks that the read half reaches its TLP
 boundary when its outputs are taken.
 
-The posted order proof is strengthened by invariants proved with it. With one
-clock and one reset, both held-reset handshakes take the same steps every
-time, so the harness pins each start-up step by its cycle count. Both halves
-run from the fourteenth cycle after reset, and the quiet period ends a cycle
-later. If the handshake changes, the induction step fails and the schedule
-must be read again from a cover trace. Every posted count, Gray count and
-synchronizer stage is matched against a wider ghost count, because a count one
-bit wider than its queue cannot order two counts. The harness walks the posted
-header queue from the output stage to the newest entry, and each entry must
-carry the next serial number and the beats admitted for it. Posted traffic in
-this proof starts once both halves run, and the bounded runs cover the cycles
-before that. With the header write address of the write half changed to the
-admission index in a copy of the RTL, the proof fails at the queue walk.
+The one-clock proof of bn_ord is strengthened by invariants proved with it,
+so it closes by induction of length 1. With one clock and one reset, both
+held-reset handshakes take the same steps every time, so the harness pins each
+start-up step by its cycle count, along with every count, pointer and
+synchronizer stage before traffic starts. Both halves run from the fourteenth
+cycle after reset, and the quiet period ends a cycle later. If the handshake
+changes, the induction step fails and the schedule must be read again from a
+cover trace. Every count, Gray count and synchronizer stage of the three
+queues is matched against a wider ghost count, because a count one bit wider
+than its queue cannot order two counts. The ghost counts of each queue, from
+admission to the released count seen by the write half, must stay in order,
+and a count that steps by one at most per cycle must stay within one of the
+count it follows. The harness walks the posted header queue from the output
+stage to the newest entry, and each entry must carry the next serial number
+and the beats admitted for it. Each non-posted and completion entry must
+carry its serial number in its slot.
 
-The tags proof, the one-clock handshake proofs, the posted order proof and
-the refusal proof are unbounded. NP and Cpl order, the posted wait and the
-bounds of bn_npt are bounded checks. For the posted wait, k-induction at
-length 10 and PDR did not close within 15 minutes. The one-clock run stops at
-depth 36, because the next step did not finish within 4 minutes. Within that
-depth the cover run fills every queue and wraps every header read pointer. The
-data pointers, the crossing counts and the posted sequence number wrap only
-later. The NP counts wrap at step 43, and 16 posted writes need four turns of
-the release loop, about 67 steps. NP and Cpl order across a wrap of the posted
-sequence number is therefore checked in simulation only (a_np_after_p,
-a_cpl_after_p). The proofs run with QUIET_CYCLES at 2, because the default
-quiet period would put the first TLP beyond every depth.
+For ordering, the harness keeps beside each non-posted and completion entry
+the last posted write it must see gone, as the specification defines it, and
+an age. An order word in the crossing must carry a snapshot between that need
+and its anchor, or no wait bit where the need is already met, and its anchor
+may lag the posted count by no more than its age, which is fixed by the stage
+the word has reached. A waiting entry's snapshot lies ahead of the sent count,
+and a cleared entry's need is met. For ID-based ordering, the requester entry
+of each requester ID is pending exactly when its sequence number lies ahead of
+the write half's copy of the sent count, and then at or past the last write
+of that requester. For the posted wait, the harness counts the cycles that
+the oldest write not yet started needs to reach the output stage while the
+output is free and nothing is owed at the ingress: publishing goes one entry a
+cycle, the published count is visible to the read half three cycles later,
+and each discard entry ahead of the write takes one cycle at the head. The
+wait count plus that number must stay within the bound of 8 cycles.
+
+Traffic in the one-clock proof starts once both halves run, and the bounded
+runs (two_clock, contain) cover the cycles before that. Two faults, each
+applied to a copy of the RTL, make the induction step fail: a tag request for
+a forwarded read started without its cleared flag fails the invariant that a
+read waiting for its tag is cleared, and a completion's first beat loaded
+without its cleared flag fails the invariant that a completion starting at the
+output has its need met. At length 1 a fault shows up this way rather than as
+a trace from reset. The proof took 140 CPU seconds on the present RTL, and 152
+and 159 CPU seconds in two runs before the handshake's peer reset
+synchronizers were added. It replaces a posted order proof of induction length
+6 and a bounded run of all these properties to depth 36, which took 133 and 45
+CPU seconds on the same machine. With yices in place of bitwuzla, the same
+proof gave no result within 10 minutes of wall-clock time on the same shared
+machine.
+
+The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
+and the refusal proof are unbounded. With two clocks, ordering, loss and
+duplication are bounded checks at 52 steps, about 26 cycles of each clock. In
+one clock none of the data pointers, crossing counts or the posted sequence
+number wraps within 36 steps, so none wraps in the two-clock run either. NP
+and Cpl order across a wrap of the posted sequence number with two clocks is
+checked in CI by simulation only (a_np_after_p, a_cpl_after_p). The bounds of
+bn_npt are bounded checks as well. The proofs run with QUIET_CYCLES at 2,
+because the default quiet period would put the first TLP beyond every bounded
+depth.
+
+``make formal-deep`` runs the two-clock check and its covers to 150 steps,
+outside CI, because each run takes hours of one core. It uses a 512-bit data
+bus with 16 posted and 12 completion data beats, the smallest that the
+parameter table allows at that width, so the fewest beats wrap the data
+pointers. Its covers must reach every queue full, every header and data
+pointer wrapped, every crossing count wrapped, the posted sequence number
+wrapped and three TLPs of each class gone within that depth. The same covers
+in one clock at that size reached all queues full at step 24, every header
+write pointer wrapped at step 27, every header read pointer wrapped at step
+31 and three TLPs of each class gone at step 41, and an earlier run of the
+first three covers alone found both data queues full at step 48. The data
+pointer, crossing count and sequence number covers were not reached by step
+47, where that run was stopped. A two-clock step is half a clock period, so
+150 steps allow about 75 cycles, which is not yet shown to be enough, and
+neither deep run has been run to its end.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
@@ -341,7 +395,14 @@ queue and the transmit port between bn_npt and the requester are not in this
 harness, and the down_drain test times the whole delivery.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
-simulation, including the free-list invariants and the handshake bound.
+simulation, including the free-list invariants and the handshake bound. The
+bn_ord checker compares the header of every posted, non-posted and completion
+TLP that leaves its queue with the one written (a_p_in_order, a_np_in_order,
+a_cpl_in_order), so a lost or duplicated TLP fails at the next departure. A
+completion leaves its queue when its first beat moves to the output stage or
+when it is skipped under containment, and a_cpl_after_p checks its wait at
+that point, because a later completion can be skipped while an earlier one
+still waits in the output stage.
 
 Murphi models
 =============
