@@ -49,6 +49,18 @@ set_input_delay -clock clk -reference_pin $reference -min $input_min [all_inputs
 set_output_delay -clock clk -reference_pin $reference -max $output_max $data_outputs
 set_output_delay -clock clk -reference_pin $reference -min $output_min $data_outputs
 
+# Take the queue inputs of bn_tx from the egress clock
+# bn_tx captures p_in, np_in and cpl_in in holding buffers on clk_egr. At the top, clk_egr
+# leaves the power manager's clock gate on a tree balanced with clk's, but a unit laid out
+# alone gets two trees of different latency, so these budgets start at a clk_egr register.
+set egr_clock [get_clocks -quiet clk_egr]
+set queue_inputs [get_ports -quiet -regexp {(p|np|cpl)_in\..*}]
+if {[llength $egr_clock] > 0 && [llength [get_ports -quiet -regexp {p_in\..*}]] > 0} {
+  set egr_reference [lindex [all_registers -clock_pins -clock $egr_clock] 0]
+  set_input_delay -clock clk_egr -reference_pin $egr_reference -max $input_max $queue_inputs
+  set_input_delay -clock clk_egr -reference_pin $egr_reference -min $input_min $queue_inputs
+}
+
 # Leave the hold of port to port paths to the top
 # Such a path meets the neighbouring units' registers at both ends, and the two budgets leave
 # it exactly zero hold slack, so a unit alone would pad each one with buffers that the top
