@@ -1,13 +1,18 @@
 #!/bin/bash
 # Mutant draw
 #
-# Usage: dv/mutants/draw.sh [count]
-# Appends count one-line faults (default 30) to dv/mutants/mutants.tsv.
+# Usage: dv/mutants/draw.sh [count [unit kind]]
+# Appends count one-line faults (default 30) to dv/mutants/mutants.tsv, shared
+# across the units, or all from one unit and kind when a row that left the
+# table is replaced. A row that left stays in the table as a comment line
+# (#id and its fields), so its line is never drawn again.
 
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 count=${1:-30}
+only_unit=${2:-}
+only_kind=${3:-}
 
 # Units, the run that should catch a fault in them, and their files
 units="rx small/sweep bn_rx.sv bn_rx_dec.sv
@@ -127,7 +132,10 @@ if [ ! -f "$table" ]; then
   } > "$table"
 fi
 # Number new rows after the highest id, because rows whose line is gone leave the table
-next_id=$(awk -F'\t' '!/^#/ { id = substr($1, 2) + 0; if (id > top) top = id } END { print top + 0 }' "$table")
+next_id=$(awk -F'\t' '/^#?m[0-9]+\t/ { id = substr($1, index($1, "m") + 1) + 0; if (id > top) top = id } END { print top + 0 }' "$table")
+
+# Lines already drawn, by place, and those of rows that left also by text
+drawn=$(awk -F'\t' '/^#?m[0-9]+\t/ { print $2 "\t" $3 "\t" } /^#m[0-9]+\t/ { print $2 "\t" $5 }' "$table")
 
 # Share the faults by unit size, largest remainders first
 shares=$(while read -r unit test files; do
@@ -150,11 +158,17 @@ while read -r unit test files; do
     control=$((control + odd_to_control))
     odd_to_control=$((1 - odd_to_control))
   fi
+  if [ -n "$only_unit" ]; then
+    [ "$unit" = "$only_unit" ] || continue
+    share=$count
+    control=$([ "$only_kind" = control ] && echo "$count" || echo 0)
+  fi
   echo "draw: $unit gets $share faults, $control on control lines"
   [ "$share" -gt 0 ] || continue
 
   set -- $files
-  pool=$(candidates "${@/#/rtl/}" | grep -vFf <(awk -F'\t' '!/^#/ { print $2 "\t" $3 "\t" }' "$table") || true)
+  pool=$(candidates "${@/#/rtl/}" | awk -F'\t' 'NR == FNR { seen[$0] = 1; next }
+    !(($1 "\t" $2 "\t") in seen) && !(($1 "\t" $4) in seen)' <(echo "$drawn") - || true)
   picks=$({
     awk -F'\t' '$3 == "control"' <<<"$pool" | shuffle -n "$control"
     awk -F'\t' '$3 == "logic"' <<<"$pool" | shuffle -n "$((share - control))"
