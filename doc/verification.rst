@@ -468,18 +468,39 @@ objects through ccache. A row stopped by the wall-clock limit has no verdict,
 fails the target and cannot be waived. ``dv/mutants/waivers.tsv`` holds at
 most two waivers, each with its reason.
 
-Row m08 left the table because a later fix rewrote its line in
-``bn_ord_rd_np.sv``, and ``draw.sh`` drew m31 in its place, numbered after the
-highest id.
+Rows leave the table only when their line is gone or they do not build, and
+each stays in it as a comment line, so ``draw.sh`` never draws its line again.
+``draw.sh 1 <unit> <kind>`` draws a replacement from the same unit and kind,
+numbered after the highest id. Row m08 left because a later fix rewrote its
+line in ``bn_ord_rd_np.sv``, and m31 replaced it. Row m29 left because it does
+not build. It runs the requester-ID generate loop of ``bn_regs.sv`` one pass
+further, which drives entry MAX_RIDS of a packed array that has MAX_RIDS
+entries. slang rejects that as an out-of-range index, so ``make lint``,
+``make elab`` and synthesis fail on it, and Verilator -Wall reports the array
+as driven twice. Only the test build, which does not stop on warnings, accepts
+it and keeps one of the two drivers. ``draw.sh 1 regs logic`` drew m32 in its
+place, which reg_upper kills because the requester-ID entries it reads back
+were written at the wrong index.
+
+``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
+where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
+(``dv/mutants/eqy/eqy.mk``, outside CI) applies each waived row to a copy of
+its file and has eqy compare the copy with the original through
+``dv/mutants/eqy/bn_npt_tags.eqy``, at NUM_TAGS 8 and through a shell module
+with flat ports. A killed row of the same file (m16) runs the same way as a
+control and must come out different, so a setup that cannot tell two designs
+apart fails the target.
 
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           22 killed, 6 survived, 2 waived
+make mutants        All 30 rows                           22 killed, 6 survived, 2 waived, before m29 was replaced
+dv/mutants/run.sh   m32 (default/reg_upper)               killed in 18 s with the build cached
+make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,405 partitions each), m16 different
 =================== ===================================== ==========================================================
 
-The survivors of the last full run, and why each is still alive:
+Five rows survive, and neither waiver is free for them:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason
@@ -488,15 +509,32 @@ m03   bn_rx.sv             Reset value of a flag read only together with a valid
 m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. A SymbiYosys miter proves the outputs equal
 m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, read only when the order array is written. A SymbiYosys miter proves the outputs equal
 m15   bn_credit.sv         A non-posted take never carries data, proved on bn_tx_arb, so the non-posted data count never moves
-m25   bn_tx.sv             Reached only when the completion holding buffer is empty in mid-TLP. cpl_gap_down found no such gap in 48 rounds
-m29   bn_regs.sv           Drives an entry that does not exist. slang rejects it, and Verilator keeps the original driver of entry 0
+m25   bn_tx.sv             Cannot be reached from the ports, see below
 ===== ==================== ===================================================================================
 
 The miters of m03, m11, m12 and m15 reset only in the first cycle and leave
 reset, the run state and every input free afterwards, so resets in mid-traffic
 and the held-reset handshake are inside the proofs. Each has a negative
 control that fails. They were run outside the repository and are not a make
-target. The two waivers are used by m20 and m21, so these four cannot be
-waived, the full table fails, and only ``make mutants-npt`` runs in CI. The
-full table also needs about 36 CPU-minutes, which CI's half hour on two cores
-cannot hold together with the other targets.
+target.
+
+The registers of m03, m11 and m12 could lose their resets, which would make
+the design cheaper, but eqy proves each partition by induction from any state,
+so it cannot show that a removed reset is never observed, and the change has
+not been made. The flag of m03 also qualifies a valid, and control state stays
+reset. The counter of m15 could go, but bn_credit's own outputs would change,
+and the two designs are equal only at the top, where eqy has not been run.
+
+m25 sets cpl_dropping in the first cycle of a link down when a completion has
+started on the transmit port and bn_tx's completion holding buffer is empty.
+The holding buffer keeps each beat until the port takes it, and the
+completion read half of bn_ord loads every beat after the first in the cycle
+its output register frees, so the buffer is never empty in the middle of a
+completion. A count of such cycles, added to a copy of bn_tx, stayed at zero
+in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
+at 25 to 100%, with and without writes toward the same side) and in the first
+34 to 48 us of random seeds 101 to 103. The copy is not kept.
+
+With five survivors the full table fails, and only ``make mutants-npt`` runs
+in CI. The full table also needs about 36 CPU-minutes, which CI's half hour on
+two cores cannot hold together with the other targets.
