@@ -38,13 +38,16 @@ module bn_ord_rd_out
   always_ff @(posedge clk) begin
     if (rst) begin
       out_valid_q <= 1'b0;
-      out_hdr <= '0;
-      out_meta <= '0;
-      out_sop <= 1'b0;
-      out_eop <= 1'b0;
-      out_dw_count <= '0;
     end else if (load) begin
       out_valid_q <= 1'b1;
+    end else if (out_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  // Beat fields are not reset, out_valid qualifies them
+  always_ff @(posedge clk) begin
+    if (load) begin
       out_hdr <= head_hdr;
       out_meta <= head_meta;
       out_sop <= head_first;
@@ -56,8 +59,6 @@ module bn_ord_rd_out
       end else begin
         out_dw_count <= DW_CNT_W'(DW_PER_BEAT);
       end
-    end else if (out_ready) begin
-      out_valid_q <= 1'b0;
     end
   end
 

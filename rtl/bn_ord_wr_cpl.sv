@@ -201,10 +201,6 @@ module bn_ord_wr_cpl
       hdr_idx_q <= '0;
       data_idx_q <= '0;
       pub_q <= 1'b0;
-      pub_idx_q <= '0;
-      pub_match_q <= '0;
-      pub_ro_q <= 1'b0;
-      pub_ido_q <= 1'b0;
     end else begin
       pub_q <= 1'b0;
       if (take && keep) begin
@@ -222,15 +218,21 @@ module bn_ord_wr_cpl
           beats_q <= '0;
           hdr_idx_q <= (hdr_idx_q == CH_IDX_W'(CPL_HDR_DEPTH - 1)) ? '0 : hdr_idx_q + 1'b1;
           pub_q <= 1'b1;
-          pub_idx_q <= hdr_idx_q;
-          pub_match_q <= in_sop ? match_now : match_q;
-          pub_ro_q <= hdr_ro(in_sop ? in_hdr : hdr_q);
-          pub_ido_q <= hdr_ido(in_sop ? in_hdr : hdr_q);
         end else begin
           owner_q <= pick;
           beats_q <= beats_total;
         end
       end
+    end
+  end
+
+  // Publish fields are not reset, pub_q qualifies them
+  always_ff @(posedge clk) begin
+    if (take && keep && in_eop) begin
+      pub_idx_q <= hdr_idx_q;
+      pub_match_q <= in_sop ? match_now : match_q;
+      pub_ro_q <= hdr_ro(in_sop ? in_hdr : hdr_q);
+      pub_ido_q <= hdr_ido(in_sop ? in_hdr : hdr_q);
     end
   end
 
