@@ -471,16 +471,40 @@ most two waivers, each with its reason.
 Rows leave the table only when their line is gone or they do not build, and
 each stays in it as a comment line, so ``draw.sh`` never draws its line again.
 ``draw.sh 1 <unit> <kind>`` draws a replacement from the same unit and kind,
-numbered after the highest id. Row m08 left because a later fix rewrote its
-line in ``bn_ord_rd_np.sv``, and m31 replaced it. Row m29 left because it does
-not build. It runs the requester-ID generate loop of ``bn_regs.sv`` one pass
-further, which drives entry MAX_RIDS of a packed array that has MAX_RIDS
-entries. slang rejects that as an out-of-range index, so ``make lint``,
-``make elab`` and synthesis fail on it, and Verilator -Wall reports the array
-as driven twice. Only the test build, which does not stop on warnings, accepts
-it and keeps one of the two drivers. ``draw.sh 1 regs logic`` drew m32 in its
-place, which reg_upper kills because the requester-ID entries it reads back
-were written at the wrong index.
+numbered after the highest id.
+
+===== ==================== ========= =============================================================
+Row   File                 Replaced  Why it left
+===== ==================== ========= =============================================================
+m08   bn_ord_rd_np.sv      m31       A later fix rewrote its line
+m29   bn_regs.sv           m32       Does not build, see below
+m11   bn_ord_rd_out.sv     m33       Its reset was removed, see below
+m12   bn_ord_wr_cpl.sv     m34       Its reset was removed, see below
+===== ==================== ========= =============================================================
+
+m29 runs the requester-ID generate loop of ``bn_regs.sv`` one pass further,
+which drives entry MAX_RIDS of a packed array that has MAX_RIDS entries. slang
+rejects that as an out-of-range index, so ``make lint``, ``make elab`` and
+synthesis fail on it, and Verilator -Wall reports the array as driven twice.
+Only the test build, which does not stop on warnings, accepts it and keeps one
+of the two drivers.
+
+m11 and m12 changed the reset value of a register that is read only while a
+valid set together with it is high. The beat fields of ``bn_ord_rd_out``
+(header, metadata, start, end and dword count, read only with out_valid) and
+the publish fields of ``bn_ord_wr_cpl`` (order entry address, requester-ID
+match, RO and IDO, read only with pub_q) were therefore taken out of reset,
+which removes the reset gating of about 250 flops in each of the four read-half
+output stages and 37 in each completion write half. They feed only storage
+that is written under their valid, so the gate-level X check's sampled outputs
+are unaffected. eqy compared each changed module with its previous version
+through a shell that shows the qualified fields only while their valid is
+high. The previous version starts from an unknown state, so its outputs count
+only once a reset or a load has made them known. Both runs proved the two
+versions equal. In the same setup, three wrong versions of the output stage
+failed (end of TLP loaded from the start flag, start flag changed, out_valid
+not reset). The runs are not kept, because their reference is the RTL before
+the change.
 
 ``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
 where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
@@ -495,34 +519,33 @@ apart fails the target.
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           22 killed, 6 survived, 2 waived, before m29 was replaced
-dv/mutants/run.sh   m32 (default/reg_upper)               killed in 18 s with the build cached
+make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived, 2 waived
+                    were replaced
+make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
+                    m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
+                    cleanup
+dv/mutants/run.sh   m32, m33, m34, and m06 and m09 again  m32, m33 and m34 killed, see below for m06 and m09
+                    on the present RTL
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,405 partitions each), m16 different
 =================== ===================================== ==========================================================
 
-Five rows survive, and neither waiver is free for them:
+Three rows survive, and neither waiver is free for them:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason
 ===== ==================== ===================================================================================
 m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. A SymbiYosys miter proves the outputs equal
-m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. A SymbiYosys miter proves the outputs equal
-m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, read only when the order array is written. A SymbiYosys miter proves the outputs equal
 m15   bn_credit.sv         A non-posted take never carries data, proved on bn_tx_arb, so the non-posted data count never moves
 m25   bn_tx.sv             Cannot be reached from the ports, see below
 ===== ==================== ===================================================================================
 
-The miters of m03, m11, m12 and m15 reset only in the first cycle and leave
-reset, the run state and every input free afterwards, so resets in mid-traffic
-and the held-reset handshake are inside the proofs. Each has a negative
-control that fails. They were run outside the repository and are not a make
-target.
+The miters of m03 and m15 reset only in the first cycle and leave reset, the
+run state and every input free afterwards, so resets in mid-traffic and the
+held-reset handshake are inside the proofs. Each has a negative control that
+fails. They were run outside the repository and are not a make target.
 
-The registers of m03, m11 and m12 could lose their resets, which would make
-the design cheaper, but eqy proves each partition by induction from any state,
-so it cannot show that a removed reset is never observed, and the change has
-not been made. The flag of m03 also qualifies a valid, and control state stays
-reset. The counter of m15 could go, but bn_credit's own outputs would change,
+The flag of m03 qualifies a valid, and control state stays reset, so its reset
+is kept. The counter of m15 could go, but bn_credit's own outputs would change,
 and the two designs are equal only at the top, where eqy has not been run.
 
 m25 sets cpl_dropping in the first cycle of a link down when a completion has
@@ -535,6 +558,6 @@ in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
 at 25 to 100%, with and without writes toward the same side) and in the first
 34 to 48 us of random seeds 101 to 103. The copy is not kept.
 
-With five survivors the full table fails, and only ``make mutants-npt`` runs
+With three survivors the full table fails, and only ``make mutants-npt`` runs
 in CI. The full table also needs about 36 CPU-minutes, which CI's half hour on
 two cores cannot hold together with the other targets.
