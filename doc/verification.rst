@@ -501,10 +501,15 @@ are unaffected. eqy compared each changed module with its previous version
 through a shell that shows the qualified fields only while their valid is
 high. The previous version starts from an unknown state, so its outputs count
 only once a reset or a load has made them known. Both runs proved the two
-versions equal. In the same setup, three wrong versions of the output stage
-failed (end of TLP loaded from the start flag, start flag changed, out_valid
-not reset). The runs are not kept, because their reference is the RTL before
-the change.
+versions equal. In the same setups, three wrong versions of the output stage
+(end of TLP loaded from the start flag, start flag changed, out_valid not
+reset) and two of the write half (IDO loaded from the RO bit, the stop of the
+write half no longer clearing its state) failed. The runs are not kept, because their reference is the RTL before
+the change. After the change ``make lint`` was clean, and 18 runs of the
+default and small builds passed all of their 30 tests (posted, perf, reads,
+the IDO, RO, reset, link-down, flush and glitch tests, the sweep, the tag
+tests and three random seeds). ``make gl-xcheck`` and ``make gl-test`` were
+not run on it.
 
 ``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
 where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
