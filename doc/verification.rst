@@ -548,9 +548,10 @@ make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived,
 make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
                     m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
                     cleanup
-dv/mutants/run.sh   m32, m33, m34, and m06 and m09 again  All five killed (m32 by reg_upper, m33 by the sweep, m34
-                    on the present RTL                    by ido_held, m06 by the sweep, m09 by the tag tests)
-make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,405 partitions each), m16 different
+dv/mutants/run.sh   m32, m33 and m34, and the bn_ord rows All killed (m32 by reg_upper, m33 by the sweep, m34 by
+                    m05, m06, m09, m10, m13, m14 and m31  ido_held)
+                    again, on the present RTL
+make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
 
 Three rows survive, and neither waiver is free for them:
