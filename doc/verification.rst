@@ -548,11 +548,8 @@ make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived,
 make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
                     m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
                     cleanup
-dv/mutants/run.sh   m32, m33 and m34, and again on the    All killed (m32 by reg_upper, m33 by the sweep, m34 by
-                    present RTL the bn_ord, bn_tx and     ido_held)
-                    bn_regs rows (m05, m06, m09, m10,
-                    m13, m14, m23, m24, m26, m27, m28,
-                    m30, m31)
+dv/mutants/run.sh   Every row outside bn_npt, one at a    20 killed (m32 by reg_upper, m33 by the sweep, m34 by
+                    time, on the present RTL              ido_held), m03, m15 and m25 survived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
 
