@@ -527,8 +527,9 @@ write half no longer clearing its state) failed. The runs are not kept, because 
 the change. After the change ``make lint`` was clean, and 18 runs of the
 default and small builds passed all of their 30 tests (posted, perf, reads,
 the IDO, RO, reset, link-down, flush and glitch tests, the sweep, the tag
-tests and three random seeds). ``make gl-xcheck`` and ``make gl-test`` were
-not run on it.
+tests and three random seeds), and so did the bn_ord formal runs order,
+one_clock, two_clock, contain, cover and hold and the bn_ord_drain run.
+``make gl-xcheck`` and ``make gl-test`` were not run on it.
 
 ``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
 where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
@@ -548,7 +549,7 @@ make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived,
 make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
                     m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
                     cleanup
-dv/mutants/run.sh   Every row outside bn_npt, one at a    20 killed (m32 by reg_upper, m33 by the sweep, m34 by
+dv/mutants/run.sh   Every row but m20 and m21, one at a   25 killed (m32 by reg_upper, m33 by the sweep, m34 by
                     time, on the present RTL              ido_held), m03, m15 and m25 survived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
