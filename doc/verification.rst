@@ -549,8 +549,9 @@ make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived,
 make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
                     m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
                     cleanup
-dv/mutants/run.sh   Every row but m20 and m21, one at a   25 killed (m32 by reg_upper, m33 by the sweep, m34 by
-                    time, on the present RTL              ido_held), m03, m15 and m25 survived
+dv/mutants/run.sh   Every row but m20 and m21, one at a   The unmutated runs passed. 25 killed (m32 by reg_upper,
+                    time, on the present RTL              m33 by the sweep, m34 by ido_held), m03, m15 and m25
+                                                          survived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
 
