@@ -523,8 +523,8 @@ only once a reset or a load has made them known. Both runs proved the two
 versions equal. In the same setups, three wrong versions of the output stage
 (end of TLP loaded from the start flag, start flag changed, out_valid not
 reset) and two of the write half (IDO loaded from the RO bit, the stop of the
-write half no longer clearing its state) failed. The runs are not kept, because their reference is the RTL before
-the change. After the change ``make lint`` was clean, and 18 runs of the
+write half no longer clearing its state) failed. The runs are not kept,
+because their reference is the RTL before the change. After the change ``make lint`` was clean, and 18 runs of the
 default and small builds passed all of their 30 tests (posted, perf, reads,
 the IDO, RO, reset, link-down, flush and glitch tests, the sweep, the tag
 tests and three random seeds), and so did the bn_ord formal runs order,
