@@ -58,7 +58,8 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   l1_peer_reset:53:l1_peer_reset cpl_flush:54:cpl_flush \
   np_discard:55:np_discard cpl_flush_short:56:cpl_flush_short \
   credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
-  cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down
+  cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
+  refusal:63:refusal_window
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
@@ -66,7 +67,7 @@ DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
-  link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short
+  link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:63:refusal_window
 
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.

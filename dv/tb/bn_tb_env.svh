@@ -29,6 +29,9 @@ class bn_env #(
   // Requester tags of each side
   int unsigned next_tag[2];
 
+  // Non-posted slots per direction, from the build's parameters
+  int unsigned np_depth;
+
   function new(virtual bn_tb_side_if #(DATA_W) vif_a, virtual bn_tb_side_if #(DATA_W) vif_b,
                int unsigned segs, int unsigned rids, int unsigned tags, string name,
                logic [23:0] timeout_reset);
@@ -49,6 +52,7 @@ class bn_env #(
       cpl_bytes_out[s] = 0;
       next_tag[s] = 0;
     end
+    np_depth = 8;
   endfunction
 
   function void check(bit condition, string text);
@@ -97,13 +101,31 @@ class bn_env #(
     return tag;
   endfunction
 
+  // Predict a request of side s, with both outcomes where the quarantine may just have ended
+  function bn_pred predict(int s, bn_tlp tlp);
+    bn_pred pred;
+    bn_pred alt;
+    model.update_quarantine();
+    pred = model.predict(s, tlp);
+    if (model.quarantine_state(s) == QUARANTINE_EITHER && tlp.cls() == CLS_NP) begin
+      model.side[s].quarantine = 1'b0;
+      alt = model.predict(s, tlp);
+      model.side[s].quarantine = 1'b1;
+      if (alt.route != pred.route) begin
+        pred.optional = 1'b1;
+        alt.optional = 1'b1;
+        sb.add(alt);
+        sb.add_pair(alt, pred);
+      end
+    end
+    return pred;
+  endfunction
+
   // Hand a TLP to a side's controller after predicting its outcome
   function bn_pred send(int s, bn_tlp tlp);
     bn_pred pred;
-    model.side[0].quarantine = ctrl[0].vif.quarantine;
-    model.side[1].quarantine = ctrl[1].vif.quarantine;
     if (tlp.cls() == CLS_CPL) pred = model.predict_cpl(s, tlp);
-    else pred = model.predict(s, tlp);
+    else pred = predict(s, tlp);
     sb.add(pred);
     ctrl[s].send(tlp);
     return pred;
@@ -163,7 +185,28 @@ class bn_env #(
     reg_write(s, REG_CTRL, 32'h17);
   endfunction
 
+  // Note the release of a side's internal reset on the third clock edge after its reset
+  // input rises, which starts the quarantine of that side's tags
+  bit release_watch_on = 1'b0;
+
+  task watch_release(int s);
+    forever begin
+      @(posedge ctrl[s].vif.rst_n);
+      repeat (3) @(posedge ctrl[s].vif.clk);
+      if (ctrl[s].vif.rst_n === 1'b1) model.side[s].release_time = $realtime;
+    end
+  endtask
+
   task reset_all();
+    for (int s = 0; s < 2; s++) model.side[s].period_ns = ctrl[s].period_ns;
+    if (!release_watch_on) begin
+      release_watch_on = 1'b1;
+      fork
+        watch_release(0);
+        watch_release(1);
+      join_none
+    end
+
     // Make a falling edge, because the reset synchronizer asserts on it
     for (int s = 0; s < 2; s++) begin
       ctrl[s].drive_idle();
@@ -350,21 +393,19 @@ class bn_env #(
     return {cpl.payload[3], cpl.payload[2], cpl.payload[1], cpl.payload[0]};
   endfunction
 
-  // Wait for the read quarantine that follows a reset to end
+  // Wait until the read quarantine that follows a reset has ended in the model, and check
+  // that the bridge no longer holds it
   task wait_quarantine();
     int unsigned waited;
-    int unsigned bound;
-
-    // Allow 8 ticks at the reset value plus one tick of phase and the synchronizers
-    bound  = 9 * int'(model.side[0].cpl_timeout_reset) + 64;
     waited = 0;
-    while ((ctrl[0].vif.quarantine || ctrl[1].vif.quarantine) && waited < bound) begin
+    while (model.quarantine_state(0) != QUARANTINE_OFF || model.quarantine_state(1) != QUARANTINE_OFF)
+    begin
       @(posedge ctrl[0].vif.clk);
       waited++;
     end
     check(!ctrl[0].vif.quarantine && !ctrl[1].vif.quarantine, $sformatf(
-          "read quarantine over after %0d cycles (bound %0d)", waited, bound));
-    repeat (2) @(posedge ctrl[0].vif.clk);
+          "read quarantine over %0d cycles of side A later, %0d ticks of %0d cycles after each reset",
+          waited, bn_ref_model::QUARANTINE_TICKS, model.side[0].cpl_timeout_reset));
   endtask
 
   // Wait until every expectation is met or a cycle budget ends
@@ -416,6 +457,7 @@ class bn_env #(
     int unsigned errors;
     int unsigned failures;
     int unsigned protocol;
+    sb.settle_pairs();
     sb.report_pending();
     errors   = sb.mismatches - base_mismatches;
     failures = check_failures - base_check_failures;

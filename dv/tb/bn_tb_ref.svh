@@ -58,6 +58,7 @@ class bn_pred;
   int unsigned hist_floor;
   bit optional;
   bit lost;
+  bit met;
   bit orphan;
   int unsigned taken_index;
 
@@ -82,6 +83,7 @@ class bn_pred;
     hist_floor = 0;
     optional = 1'b0;
     lost = 1'b0;
+    met = 1'b0;
     orphan = 1'b0;
     taken_index = 0;
   endfunction
@@ -94,6 +96,10 @@ class bn_ref_side;
   bit in_reset;
   bit peer_held;
   bit quarantine;
+
+  // Release of this side's internal reset, which starts the quarantine of its tags
+  realtime release_time;
+  real period_ns;
 
   logic [31:0] ctrl;
   logic [63:0] bar2_xlat;
@@ -118,6 +124,8 @@ class bn_ref_side;
     reset();
     cfg  = '0;
     link = LINK_L0;
+    release_time = 0;
+    period_ns = 2.222;
   endfunction
 
   function void reset();
@@ -145,7 +153,19 @@ class bn_ref_side;
   endfunction
 endclass
 
+typedef enum int {
+  QUARANTINE_OFF,
+  QUARANTINE_ON,
+  QUARANTINE_EITHER
+} bn_quarantine_e;
+
 class bn_ref_model;
+  // Ticks of the post-reset quarantine, and the cycles either side of its end in which both
+  // outcomes are allowed: the tick and tag pipeline of the side that owns the tags, its
+  // synchronizer into the requester's domain, and the requester's classification stages
+  localparam int unsigned QUARANTINE_TICKS = 8;
+  localparam int unsigned QUARANTINE_MARGIN = 16;
+
   int unsigned num_segs;
   int unsigned num_rids;
   int unsigned num_tags;
@@ -170,6 +190,37 @@ class bn_ref_model;
     side[1] = new(timeout_reset);
     p_count[0] = 0;
     p_count[1] = 0;
+  endfunction
+
+  // Quarantine of the tags of direction xy, which refuses BAR2 and BAR4 reads from x. It
+  // lasts QUARANTINE_TICKS ticks of CPL_TIMEOUT_RESET cycles of y's clock from the release
+  // of y's internal reset.
+  function realtime quarantine_end(int x);
+    int y;
+    y = 1 - x;
+    return side[y].release_time
+        + real'(QUARANTINE_TICKS) * real'(side[y].cpl_timeout_reset) * side[y].period_ns;
+  endfunction
+
+  function bn_quarantine_e quarantine_state(int x);
+    realtime margin;
+    realtime finish;
+    margin = real'(QUARANTINE_MARGIN) * (side[0].period_ns + side[1].period_ns);
+    finish = quarantine_end(x);
+    if ($realtime < finish - margin) return QUARANTINE_ON;
+    if ($realtime > finish + margin) return QUARANTINE_OFF;
+    return QUARANTINE_EITHER;
+  endfunction
+
+  // Take the quarantine of both directions at the present time, either way when undecided
+  function void update_quarantine(bit either_on = 1'b1);
+    for (int x = 0; x < 2; x++) begin
+      case (quarantine_state(x))
+        QUARANTINE_ON: side[x].quarantine = 1'b1;
+        QUARANTINE_OFF: side[x].quarantine = 1'b0;
+        default: side[x].quarantine = either_on;
+      endcase
+    end
   endfunction
 
   static function int unsigned payload_limit(logic [2:0] code);

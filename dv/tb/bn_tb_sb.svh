@@ -33,6 +33,10 @@ class bn_scoreboard;
   int unsigned optional_met[2][4];
   int unsigned optional_lost[2][4];
 
+  // Two outcomes of one TLP, of which exactly one must be seen
+  bn_pred pair_first[$];
+  bn_pred pair_second[$];
+
   function new(bn_ref_model ref_model);
     model = ref_model;
     foreach (reads_seen[i]) reads_seen[i] = new();
@@ -172,6 +176,7 @@ class bn_scoreboard;
         lost += found;
         for (int i = 0; i < found; i++) void'(exp_p[y].pop_front());
         pred = exp_p[y].pop_front();
+        pred.met = 1'b1;
         if (pred.optional) optional_met[y][CLS_P]++;
         if (pred.p_snapshot + 1 > delivered_p[pred.ingress])
           delivered_p[pred.ingress] = pred.p_snapshot + 1;
@@ -199,6 +204,7 @@ class bn_scoreboard;
         end
         pred = exp_np[y][found];
         exp_np[y].delete(found);
+        pred.met = 1'b1;
         check_order(pred, got);
         if (pred.optional) optional_met[y][CLS_NP]++;
         // A tag issued again is no longer orphaned
@@ -249,6 +255,7 @@ class bn_scoreboard;
         end
         pred = exp_cpl[y][key].pop_front();
         if (exp_cpl[y][key].size() == 0) exp_cpl[y].delete(key);
+        pred.met = 1'b1;
         if (pred.optional) optional_met[y][CLS_CPL]++;
         if (cpl_ends_read(got.hdr)) owed[y].delete(key);
         if (!same(pred, got)) report_diff($sformatf("completion at side %0d", y), pred, got);
@@ -291,6 +298,25 @@ class bn_scoreboard;
     else
       fail($sformatf(
            "unexpected error report at side %0d: type %0d hdr %032x", x, report.kind, report.hdr));
+  endfunction
+
+  function void add_pair(bn_pred first, bn_pred second);
+    pair_first.push_back(first);
+    pair_second.push_back(second);
+  endfunction
+
+  // Keep the outcome of each pair that was seen and take back the other one
+  function void settle_pairs();
+    foreach (pair_first[i]) begin
+      if (pair_first[i].met && pair_second[i].met)
+        fail($sformatf("%s had both of its outcomes", pair_first[i].request.describe()));
+      else if (pair_first[i].met) withdraw(pair_second[i]);
+      else if (pair_second[i].met) withdraw(pair_first[i]);
+      else if (!pair_first[i].lost && !pair_second[i].lost)
+        fail($sformatf("%s had neither of its outcomes", pair_first[i].request.describe()));
+    end
+    pair_first.delete();
+    pair_second.delete();
   endfunction
 
   static function bit all_optional(bn_pred list[$], int count);

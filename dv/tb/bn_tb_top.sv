@@ -208,6 +208,7 @@ module bn_tb_top
     env = new(side_a, side_b, NUM_SEGS, NUM_RIDS, NUM_TAGS, name, CPL_TIMEOUT_RESET);
     env.ctrl[0].period_ns = a_period_ns;
     env.ctrl[1].period_ns = b_period_ns;
+    env.np_depth = NP_DEPTH;
     env.ctrl[0].peer = env.ctrl[1];
     env.ctrl[1].peer = env.ctrl[0];
     tests = new(env);

@@ -21,6 +21,13 @@
   // Cycles after an event by which every TLP taken must see it
   localparam int unsigned RND_LATE = 64;
 
+  // Cycles after the release of a reset by which the held-reset handshake and the quiet
+  // period that follows it have ended, with the readies of both sides high
+  localparam int unsigned RND_HANDSHAKE = 128;
+
+  // Predictions kept per side for the events, more than a receive queue and a burst hold
+  localparam int unsigned RND_TRACKED = 48;
+
   typedef struct {
     realtime due;
     bn_tlp tlp;
@@ -34,7 +41,6 @@
   bit rnd_trace;
   bit rnd_hold[2];
   bit rnd_parked[2];
-  bit rnd_cpl_hold[2];
   bit rnd_link_lost[2];
   bit rnd_events_on;
   bit rnd_events_left;
@@ -47,6 +53,8 @@
   bn_pred rnd_raced_alt[$];
   int unsigned rnd_raced_cycle[$];
   int unsigned rnd_raced_kind[$];
+  realtime rnd_raced_release[$];
+  realtime rnd_raced_settled[$];
   int unsigned rnd_event_last[2];
   int unsigned rnd_cut_base[2];
   bn_pred rnd_pair_fwd[$];
@@ -170,10 +178,12 @@
     return $urandom_range(2049, 4092);
   endfunction
 
-  // Send a request and keep its requester key busy while a completion is owed
-  function bn_pred rnd_send(int x, bn_tlp tlp, string what);
+  // Predict a TLP of side x and keep its requester key busy while a completion is owed
+  function bn_pred rnd_expect(int x, bn_tlp tlp, string what);
     bn_pred pred;
-    pred = env.send(x, tlp);
+    if (tlp.cls() == CLS_CPL) pred = env.model.predict_cpl(x, tlp);
+    else pred = env.predict(x, tlp);
+    env.sb.add(pred);
     if (rnd_trace) say($sformatf("send %s at side %0d: %s", what, x, tlp.describe()));
     rnd_note(x, what);
     rnd_track(x, pred);
@@ -181,6 +191,13 @@
     if (tlp.cls() == CLS_NP && pred.out != null)
       rnd_busy[x][rnd_key(hdr_req_id(tlp.hdr), hdr_req_tag(tlp.hdr))] = pred.route == ROUTE_FWD ?
           1 : pred.route == ROUTE_INT ? 2 : 3;
+    return pred;
+  endfunction
+
+  function bn_pred rnd_send(int x, bn_tlp tlp, string what);
+    bn_pred pred;
+    pred = rnd_expect(x, tlp, what);
+    env.ctrl[x].send(tlp);
     return pred;
   endfunction
 
@@ -210,7 +227,7 @@
   // Keep the last predictions handed to a controller, for the events that meet them
   function void rnd_track(int x, bn_pred pred);
     rnd_recent[x].push_back(pred);
-    if (rnd_recent[x].size() > 32) void'(rnd_recent[x].pop_front());
+    if (rnd_recent[x].size() > RND_TRACKED) void'(rnd_recent[x].pop_front());
   endfunction
 
   function void rnd_maybe(int y, int unsigned vector, int unsigned count = 1);
@@ -541,7 +558,8 @@
       if (pick < 70 || !rnd_errors) rnd_data(x);
       else if (pick < 80) rnd_local(x);
       else if (pick < 92) rnd_peer(x);
-      else if (pick < 96) rnd_table(x);
+      else if (pick < 96 && !rnd_events_on) rnd_table(x);
+      else if (pick < 96) rnd_local(x);
       else rnd_bad(x);
       if (rnd_gap_max[x] > 0) cycles($urandom_range(rnd_gap_max[x]), x);
     end
@@ -780,24 +798,38 @@
         env.held_reads[s].delete();
         rnd_cpls[s].delete();
       end
-      if (!rnd_cpl_hold[s]) begin
-        while (env.held_reads[s].size() > 0) rnd_plan(s, env.held_reads[s].pop_front());
-        while (rnd_cpls[s].size() > 0 && rnd_cpls[s][0].due <= $realtime)
-          rnd_emit(s, rnd_cpls[s].pop_front());
-      end
+      while (env.held_reads[s].size() > 0) rnd_plan(s, env.held_reads[s].pop_front());
+      while (rnd_cpls[s].size() > 0 && rnd_cpls[s][0].due <= $realtime)
+        rnd_emit(s, rnd_cpls[s].pop_front());
       cycles(1, s);
     end
   endtask
 
-  function bit rnd_only_cpls(int s);
-    foreach (env.ctrl[s].rx_queue[i]) if (env.ctrl[s].rx_queue[i].cls() != CLS_CPL) return 1'b0;
-    return 1'b1;
+  // A TLP that a controller can give up or that a reset of its own side can meet without
+  // undoing a register change of the model: a memory request, a malformed one or a completion
+  static function bit rnd_plain(bn_tlp tlp);
+    return tlp.is_cpl() || tlp.bar != BAR_0;
   endfunction
 
-  // A request presented and not yet taken, which may wait for tags that completions free
-  function bit rnd_np_waiting(int s);
-    return env.ctrl[s].rx_presenting && env.ctrl[s].rx_beat == 0
-        && env.ctrl[s].rx_cur.cls() == CLS_NP;
+  // A write that changes how later requests are classified or translated
+  static function bit rnd_table_write(bn_tlp tlp);
+    int unsigned offset;
+    if (tlp.is_cpl() || tlp.bar != BAR_0 || tlp.cls() != CLS_P) return 1'b0;
+    offset = int'(tlp.addr() & 64'h1fff);
+    return offset == int'(REG_CTRL) || offset >= int'(REG_BAR2_XLAT_LO) && offset < 'h20
+        || offset >= int'(REG_SEG_TABLE) && offset < 'h800;
+  endfunction
+
+  function bit rnd_table_queued(int s);
+    if (env.ctrl[s].rx_presenting && rnd_table_write(env.ctrl[s].rx_cur)) return 1'b1;
+    foreach (env.ctrl[s].rx_queue[i]) if (rnd_table_write(env.ctrl[s].rx_queue[i])) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function bit rnd_plain_queue(int v);
+    if (env.ctrl[v].rx_presenting && !rnd_plain(env.ctrl[v].rx_cur)) return 1'b0;
+    foreach (env.ctrl[v].rx_queue[i]) if (!rnd_plain(env.ctrl[v].rx_queue[i])) return 1'b0;
+    return 1'b1;
   endfunction
 
   function string rnd_port_state(int s);
@@ -808,42 +840,25 @@
                      env.ctrl[s].vif.rx_cpl_ready);
   endfunction
 
-  // Stop new traffic until each controller holds no TLP but the one it presents, so that
-  // every TLP an event meets is known. The completers pause only for the last few hundred
-  // cycles and never while a request waits at a port, because that request can need the
-  // tags their completions free, and held completions would time out.
-  task rnd_approach(output bit ready);
+  // Stop the traffic of side v until its receive queue holds only TLPs that the event may
+  // take back or classify again. The other side keeps sending, so the event meets whatever
+  // its queue holds, but no table write, because the outcome an event gives a queued TLP is
+  // taken from the tables as they are at the event.
+  task rnd_approach(int v, output bit ready);
     int unsigned waited;
-    rnd_hold = '{1, 1};
-    ready = 1'b0;
-    for (int attempt = 0; attempt < 8 && !ready; attempt++) begin
-      rnd_cpl_hold = '{0, 0};
-      waited = 0;
-      while (!(rnd_parked[0] && rnd_parked[1] && rnd_only_cpls(0) && rnd_only_cpls(1)
-               && !rnd_np_waiting(0) && !rnd_np_waiting(1)) && waited < 24 * RND_TICK) begin
-        cycles(1);
-        waited++;
-      end
-      rnd_cpl_hold = '{1, 1};
-      waited = 0;
-      while ((env.ctrl[0].rx_queue.size() > 0 || env.ctrl[1].rx_queue.size() > 0) && waited < 256)
-      begin
-        cycles(1);
-        waited++;
-      end
-      ready = env.ctrl[0].rx_queue.size() == 0 && env.ctrl[1].rx_queue.size() == 0
-          && !rnd_np_waiting(0) && !rnd_np_waiting(1);
+    rnd_hold[v] = 1'b1;
+    waited = 0;
+    while (!(rnd_parked[v] && rnd_plain_queue(v) && !rnd_table_queued(1 - v))
+           && waited < 24 * RND_TICK) begin
+      cycles(1, v);
+      waited++;
     end
-    if (!ready) begin
-      rnd_cpl_hold = '{0, 0};
-      say($sformatf("receive queues still busy, event skipped, %s, %s", rnd_port_state(0),
-                    rnd_port_state(1)));
-    end
+    ready = rnd_parked[v] && rnd_plain_queue(v) && !rnd_table_queued(1 - v);
+    if (!ready) say($sformatf("register access still queued, event skipped, %s", rnd_port_state(v)));
   endtask
 
   function void rnd_resume();
     rnd_hold = '{0, 0};
-    rnd_cpl_hold = '{0, 0};
   endfunction
 
   // Hand side x a TLP for the event to meet: a long write, a read or a peer register access
@@ -868,24 +883,11 @@
     end
   endtask
 
-  // Let side v finish the TLP it still presents. The TLP that v gives up at the event must
-  // be one whose prediction changed no register of the model, and a TLP queued behind it
-  // would be presented after the event with an outcome predicted before it.
-  task rnd_settle(int v, inout bit ready);
-    int unsigned waited;
-    waited = 0;
-    while (env.ctrl[v].rx_presenting && waited < 1024) begin
-      cycles(1, v);
-      waited++;
-    end
-    if (!env.ctrl[v].rx_presenting) return;
-    say($sformatf("event skipped, %s", rnd_port_state(v)));
-    ready = 1'b0;
-  endtask
-
-  // Queue a few TLPs at side x, so that its port is still busy after the event
-  task rnd_burst(int x);
-    repeat ($urandom_range(1, 3)) rnd_inject(x, 1'b1);
+  // Queue a burst at side x on top of what its controller already holds, so that its
+  // port is still busy well after the event
+  task rnd_burst(int x, bit peer, int unsigned most);
+    repeat ($urandom_range(1, most)) rnd_inject(x, peer);
+    rnd_note(x, $sformatf("receive queue of %0d at an event", env.ctrl[x].rx_queue.size()));
   endtask
 
   // Wait until both sides present their TLPs, then fire within the beats left of the
@@ -914,11 +916,13 @@
   endfunction
 
   // A TLP that x's controller gives up before its first beat is taken has no outcome
-  function void rnd_withdraw(int x, bn_tlp tlp);
+  function void rnd_withdraw(int x, bn_tlp tlp, bit given_up = 1'b1);
     bn_pred pred;
     pred = rnd_pred_of(x, tlp);
     if (rnd_trace) say($sformatf("side %0d withdraws %s", x, tlp.describe()));
-    rnd_note(x, "TLP given up at an event");
+    if (given_up) rnd_note(x, "TLP given up at an event");
+    env.check(pred != null, $sformatf("side %0d knows the outcome it takes back for %s", x,
+                                      tlp.describe()));
     if (pred == null) return;
     env.sb.withdraw(pred);
     foreach (rnd_recent[x][i]) begin
@@ -962,8 +966,7 @@
     msg_in = env.model.side[y].msg_in;
     msg_status = env.model.side[y].msg_status;
     db_status = env.model.side[y].db_status;
-    env.model.side[0].quarantine = env.ctrl[0].vif.quarantine;
-    env.model.side[1].quarantine = env.ctrl[1].vif.quarantine;
+    env.model.update_quarantine();
     pred = env.model.predict(x, tlp);
     env.model.p_count[x] = count;
     env.model.p_last_of_rid[x] = last_of_rid;
@@ -1022,6 +1025,8 @@
     rnd_raced_alt.push_back(alt);
     rnd_raced_cycle.push_back(env.ctrl[x].cycle);
     rnd_raced_kind.push_back(kind);
+    rnd_raced_release.push_back(0);
+    rnd_raced_settled.push_back(0);
     if (alt.err_valid && alt.err_kind_known) rnd_slack[x][int'(alt.err_kind)]++;
     rnd_note(x, "TLP with two outcomes at an event");
 
@@ -1066,7 +1071,7 @@
   // an event of side v
   function void rnd_race(int x, int v, int unsigned kind);
     rnd_event_last[x] = env.ctrl[x].cycle;
-    env.check(rnd_recent[x].size() < 32 || rnd_recent[x][0].request.t_enter != 0, $sformatf(
+    env.check(rnd_recent[x].size() < RND_TRACKED || rnd_recent[x][0].request.t_enter != 0, $sformatf(
               "side %0d had no more TLPs waiting at an event than are tracked", x));
     foreach (rnd_recent[x][i]) begin
       if (rnd_recent[x][i].request.t_enter != 0
@@ -1130,30 +1135,36 @@
     rnd_event(s, 11'd33, certain, null);
   endfunction
 
-  // Link of side v down with TLPs at both receive ports, then back with TLPs toward it.
-  // The controller of the down link finishes the TLP whose first beat was taken, gives up
-  // a first beat not yet taken and starts no TLP until the link is back.
+  // Link of side v down with TLPs queued at both receive ports, then back with TLPs
+  // queued toward it. The controller of the down link finishes the TLP whose first beat was
+  // taken and discards every TLP it had not started, as its transaction layer does when the
+  // link goes down, and starts no TLP until the link is back. The other side keeps its queue,
+  // whose TLPs take the outcome of the cycle in which they are taken.
   task rnd_link_down(int v);
     bit ready;
     int o;
+    bn_tlp given_up[$];
     o = 1 - v;
     say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
-    rnd_approach(ready);
-    if (ready) rnd_settle(v, ready);
+    rnd_approach(v, ready);
     if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_burst(o);
-    rnd_inject(v, 1'b0);
+    rnd_burst(o, 1'b1, 10);
+    rnd_burst(v, 1'b0, 4);
     rnd_meet(v);
+    rnd_hold[o] = 1'b1;
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
-      rnd_withdraw(v, env.ctrl[v].rx_cur);
+      given_up.push_back(env.ctrl[v].rx_cur);
       env.ctrl[v].abort_rx();
     end
-    say($sformatf("link down meets %0d open expectations, %s, %s", env.sb.pending(),
-                  rnd_port_state(0), rnd_port_state(1)));
+    foreach (env.ctrl[v].rx_queue[i]) given_up.push_back(env.ctrl[v].rx_queue[i]);
+    env.ctrl[v].rx_queue.delete();
+    foreach (given_up[i]) rnd_withdraw(v, given_up[i]);
+    say($sformatf("link down meets %0d open expectations, %0d TLPs discarded at side %0d, %s, %s",
+                  env.sb.pending(), given_up.size(), v, rnd_port_state(0), rnd_port_state(1)));
     env.model.side[v].link = LINK_DOWN;
     env.ctrl[v].set_link(LINK_DOWN);
     rnd_link_lost[v] = 1'b1;
@@ -1169,21 +1180,16 @@
     rnd_race(v, v, RND_DOWN);
     env.sb.delivered_p[o] = env.model.p_count[o];
     rnd_link_event(o, 1'b1);
-    rnd_cpl_hold = '{0, 0};
 
     // Let the other side run against the down link
     cycles(80, o);
     rnd_hold[o] = 1'b0;
     cycles($urandom_range(300, 1500), v);
 
-    // Bring the link back while the other side sends toward it
-    rnd_hold[v] = 1'b1;
-    rnd_approach(ready);
-    if (ready) begin
-      rnd_burst(o);
-      rnd_meet(o);
-    end
-    if (!ready) rnd_note(v, "event skipped");
+    // Bring the link back while the other side has a queue of TLPs toward it
+    rnd_burst(o, 1'b1, 10);
+    rnd_meet(o);
+    rnd_hold[o] = 1'b1;
     say($sformatf("link up meets %0d open expectations, %s", env.sb.pending(), rnd_port_state(o)));
     env.model.side[v].link = LINK_L0;
     env.ctrl[v].set_link(LINK_L0);
@@ -1191,8 +1197,6 @@
     rnd_race(o, v, RND_UP);
     rnd_race(v, v, RND_UP);
     rnd_link_event(o, 1'b1);
-    rnd_hold[v] = 1'b0;
-    rnd_cpl_hold = '{0, 0};
     cycles(80, o);
     rnd_resume();
     rnd_note(v, "link down");
@@ -1245,6 +1249,8 @@
     int o;
     bn_tlp tlp;
     bn_tlp aborted;
+    bn_tlp queued[$];
+    int unsigned raced_first;
     bn_pred fwd;
     bn_pred drop;
     int unsigned waited;
@@ -1252,16 +1258,16 @@
     bit ready;
     o = 1 - v;
     say($sformatf("reset of side %s", v == 0 ? "A" : "B"));
-    rnd_approach(ready);
-    if (ready) rnd_settle(v, ready);
+    rnd_approach(v, ready);
     if (!ready) begin
       rnd_resume();
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_burst(o);
-    rnd_inject(v, 1'b0);
+    rnd_burst(o, 1'b1, 10);
+    rnd_burst(v, 1'b0, 4);
     rnd_meet(v);
+    rnd_hold[o] = 1'b1;
     say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
                   rnd_port_state(0), rnd_port_state(1)));
 
@@ -1280,8 +1286,14 @@
     env.ctrl[v].vif.rst_n = 1'b0;
     env.ctrl[v].abort_rx();
     if (aborted != null) rnd_withdraw(v, aborted);
+
+    // The controller keeps its queue through the reset of the bridge alone, and presents it
+    // to the bridge as reset
+    queued = env.ctrl[v].rx_queue;
+    foreach (queued[i]) rnd_withdraw(v, queued[i], 1'b0);
     env.model.side[v].reset();
     env.model.side[v].in_reset = 1'b1;
+    raced_first = rnd_raced.size();
     rnd_race(o, v, RND_RESET);
     rnd_race(v, v, RND_RESET);
     foreach (env.ctrl[v].cred_out[i]) begin
@@ -1308,7 +1320,6 @@
     rnd_all_uncertain(o);
     rnd_link_event(o, 1'b1);
     cycles($urandom_range(10, 60), v);
-    rnd_cpl_hold[o] = 1'b0;
 
     // Accesses presented as the reset ends, at v a register read and a write that
     // finds forwarding off, at o a write that may be dropped or forwarded
@@ -1320,6 +1331,7 @@
     rnd_watch_p[v].delete();
     rnd_watch_racy[v].delete();
     rnd_cut_base[v] = env.ctrl[v].tx_cut;
+    foreach (queued[i]) void'(rnd_expect(v, queued[i], "TLP queued through a reset"));
     void'(rnd_reg_read(v, REG_ID));
     tlp = rnd_request(v, 1'b1, rnd_write_size(), 1'b0);
     void'(rnd_send(v, tlp, "write"));
@@ -1354,16 +1366,27 @@
 
     // Wait for the handshake and quiet period, then configure v again
     waited = 0;
-    while (env.ctrl[v].rx_taken < taken + 2 && waited < 2000) begin
+    while (env.ctrl[v].rx_taken < taken + queued.size() + 2 && waited < 2000) begin
       cycles(1, v);
       waited++;
     end
-    env.check(env.ctrl[v].rx_taken >= taken + 2, $sformatf(
-              "side %0d took the accesses waiting at its reset end %0d cycles after release", v,
-              waited));
+    env.check(env.ctrl[v].rx_taken >= taken + queued.size() + 2, $sformatf(
+              "side %0d took the %0d TLPs waiting at its reset end %0d cycles after release", v,
+              queued.size() + 2, waited));
     cycles(100, v);
     env.configure(v);
     rnd_configure_side(v);
+
+    // Times from which the requests that met the reset have a single outcome
+    for (int i = raced_first; i < rnd_raced.size(); i++) begin
+      rnd_raced_release[i] = env.model.side[v].release_time;
+      rnd_raced_settled[i] = env.model.side[v].release_time
+          + real'(RND_HANDSHAKE) * env.ctrl[o].period_ns;
+      if (rnd_raced[i].request.cls() == CLS_NP && rnd_raced[i].request.bar != BAR_0
+          && env.model.quarantine_end(o) > rnd_raced_settled[i])
+        rnd_raced_settled[i] = env.model.quarantine_end(o)
+            + 2.0 * real'(bn_ref_model::QUARANTINE_MARGIN) * (env.ctrl[0].period_ns + env.ctrl[1].period_ns);
+    end
 
     // The configuration clears the counters after the first accesses were counted,
     // whose errors may still have raised the error vector
@@ -1376,12 +1399,7 @@
       rnd_err_base[v][k] = env.sb.err_events[v][k];
       rnd_slack[v][k] = 0;
     end
-    waited = 0;
-    while ((env.ctrl[o].vif.quarantine || env.ctrl[v].vif.quarantine) && waited < 20000) begin
-      cycles(1, o);
-      waited++;
-    end
-    cycles(20, o);
+    while (env.model.quarantine_state(o) != QUARANTINE_OFF) cycles(1, o);
 
     // The write at the reset end may have been dropped, so later requests need not wait for it
     env.sb.delivered_p = env.model.p_count;
@@ -1443,23 +1461,34 @@
       for (int k = 0; k < 8; k++) rnd_slack[s][k] = 0;
     end
     rnd_hold = '{0, 0};
-    rnd_cpl_hold = '{0, 0};
     rnd_link_lost = '{0, 0};
     rnd_events_on = 1'b0;
   endtask
 
-  // Wait until every expectation but lost error reports is met
-  task rnd_drain(int unsigned max_cycles);
+  // Expectations that must still be met, leaving out error reports, which may be lost to a
+  // full report queue, and the outcomes that an event may have taken away
+  function int unsigned rnd_open();
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < 2; s++) begin
+      foreach (env.sb.exp_p[s][i]) count += !env.sb.exp_p[s][i].optional;
+      foreach (env.sb.exp_np[s][i]) count += !env.sb.exp_np[s][i].optional;
+      foreach (env.sb.exp_cpl[s][key])
+      foreach (env.sb.exp_cpl[s][key][i]) count += !env.sb.exp_cpl[s][key][i].optional;
+    end
+    return count;
+  endfunction
+
+  // Wait until every expectation that must be met is met, and for at least min_cycles
+  task rnd_drain(int unsigned max_cycles, int unsigned min_cycles = 0);
     int unsigned quiet;
     int unsigned waited;
-    int unsigned open;
     quiet  = 0;
     waited = 0;
-    while (quiet < 50 && waited < max_cycles) begin
+    while ((quiet < 50 || waited < min_cycles) && waited < max_cycles) begin
       cycles(1);
       waited++;
-      open = env.sb.pending() - env.sb.exp_err[0].size() - env.sb.exp_err[1].size();
-      if (open == 0 && env.ctrl[0].rx_idle() && env.ctrl[1].rx_idle() && rnd_cpls[0].size() == 0
+      if (rnd_open() == 0 && env.ctrl[0].rx_idle() && env.ctrl[1].rx_idle() && rnd_cpls[0].size() == 0
           && rnd_cpls[1].size() == 0 && env.held_reads[0].size() == 0
           && env.held_reads[1].size() == 0)
         quiet++;
@@ -1658,6 +1687,37 @@
     end
   endfunction
 
+  // A request queued toward a side as it was reset is refused when taken while that side is
+  // in reset, and forwarded when taken after the handshake, or for a BAR2 or BAR4 read
+  // after the quarantine of that side's tags, which is taken from CPL_TIMEOUT_RESET
+  function void rnd_check_reset_outcome(int i);
+    bn_pred pred;
+    realtime taken;
+    bit seen;
+    pred = rnd_raced[i];
+    if (rnd_raced_kind[i] != RND_RESET || rnd_raced_release[i] == 0 || pred.out == null) return;
+    if (pred.route != ROUTE_FWD && pred.route != ROUTE_INT) return;
+    if (pred.request.t_enter == 0) return;
+    taken = pred.request.t_enter;
+    seen = !pred.lost;
+    if (taken < rnd_raced_release[i] && pred.request.enter_cycle > rnd_raced_cycle[i] + RND_LATE) begin
+      rnd_note(pred.ingress, "TLP taken while the other side was in reset");
+      env.check(!seen, $sformatf("%s taken while the other side was in reset is refused",
+                                 pred.request.describe()));
+    end else if (taken > rnd_raced_settled[i]) begin
+      rnd_note(pred.ingress, "TLP taken after the other side's reset and quarantine");
+      env.check(seen, $sformatf("%s taken %0.1f ns after the other side left reset is forwarded",
+                                pred.request.describe(), taken - rnd_raced_release[i]));
+    end else if (pred.request.cls() == CLS_NP && pred.request.bar != BAR_0
+                 && taken > rnd_raced_release[i] + real'(RND_HANDSHAKE) * env.ctrl[pred.ingress].period_ns
+                 && taken < rnd_raced_settled[i] - 2.0 * real'(bn_ref_model::QUARANTINE_MARGIN)
+                 * (env.ctrl[0].period_ns + env.ctrl[1].period_ns)) begin
+      rnd_note(pred.ingress, "read taken in the quarantine after the other side's reset");
+      env.check(!seen, $sformatf("%s taken %0.1f ns after the other side left reset, in its quarantine, gets UR",
+                                 pred.request.describe(), taken - rnd_raced_release[i]));
+    end
+  endfunction
+
   // A TLP met by an event that allows two outcomes had exactly one of them
   function void rnd_check_pairs();
     int unsigned forwarded;
@@ -1679,6 +1739,7 @@
     forwarded = 0;
     dropped = 0;
     foreach (rnd_raced[i]) begin
+      rnd_check_reset_outcome(i);
       if (rnd_observable(rnd_raced[i]) && !rnd_raced[i].lost) begin
         forwarded++;
         if (rnd_raced_kind[i] != RND_RESET
@@ -1769,8 +1830,10 @@
     while (rnd_events_left) cycles(1);
     rnd_on = 1'b0;
     while (rnd_drivers > 0) cycles(1);
+    // Leave ten ticks for the timeouts of the last reads and the late completions after them
     say("traffic stopped, draining");
-    rnd_drain(40 * RND_TICK);
+    rnd_drain(40 * RND_TICK, 10 * RND_TICK);
+    env.sb.settle_pairs();
     for (int s = 0; s < 2; s++) begin
       for (int i = 0; i < NUM_SPADS; i++) if (!rnd_spad[s][i].loose) rnd_spad[s][i].settle();
       for (int i = 0; i < NUM_MSGS; i++) if (!rnd_msg[s][i].loose) rnd_msg[s][i].settle();

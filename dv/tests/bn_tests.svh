@@ -102,6 +102,7 @@ class bn_tests #(
       "gen_burst": test_gen_burst();
       "cpl_glitch_short": test_cpl_glitch_short();
       "cpl_gap_down": test_cpl_gap_down();
+      "refusal_window": test_refusal_window();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -112,5 +113,6 @@ class bn_tests #(
   `include "bn_tests_regs.svh"
   `include "bn_tests_power.svh"
   `include "bn_tests_reset.svh"
+  `include "bn_tests_refusal.svh"
   `include "bn_random.svh"
 endclass

@@ -104,9 +104,7 @@
   // Predict a TLP without handing it to the controller yet
   function bn_pred expect_only(int s, bn_tlp tlp);
     bn_pred pred;
-    env.model.side[0].quarantine = env.ctrl[0].vif.quarantine;
-    env.model.side[1].quarantine = env.ctrl[1].vif.quarantine;
-    pred = env.model.predict(s, tlp);
+    pred = env.predict(s, tlp);
     env.sb.add(pred);
     return pred;
   endfunction
