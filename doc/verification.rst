@@ -95,14 +95,15 @@ cpl_glitch_short    Link down for one cycle in the middle of a completion
 gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
 rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
+refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
 first-cycle reset tests. A fifth build, min, sets every queue depth to the
-smallest the specification allows and runs the sweep and the link-down and
-flush tests, so its a_drain_bound assertion checks the local containment
+smallest the specification allows and runs the sweep and the link-down,
+flush and refusal_window tests, so its a_drain_bound assertion checks the local containment
 bound at those depths. It runs with ``make DV_CONFIGS=min test-top``, outside
 CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
@@ -128,17 +129,43 @@ reports and the counters at the end. Where the specification leaves two
 outcomes open (a write taken as a reset ends is forwarded or dropped), the
 test accepts exactly those and counts them.
 
-Before a link or reset event the test stops new requests until both receive
-queues are empty. The completer model keeps answering while a request waits
-at a port, because that request can need the tags its completions free. The
-side of the event finishes the TLP it presents. The test then queues one to
-three TLPs at the other side and one at the side of the event, and fires the
-event while both ports are at a first beat or in the middle of a TLP, with
-earlier traffic still in the bridge. The side of the event gives up a first
-beat that was not taken, and a reset loses its TLP whole. A TLP taken within
-8 cycles before an event, or after it, may have either outcome. A TLP taken
-more than 64 cycles after a link goes down or returns must have the outcome
-from after it.
+Before a link or reset event the test stops new requests at the side of the
+event until its receive queue holds only memory requests, malformed requests
+and completions, and neither side sends table writes. The other side keeps
+sending. The test then queues a burst of up to 10 TLPs at the other side and
+up to 4 at the side of the event, on top of what each controller already
+holds, and fires the event while both ports are at a first beat or in the
+middle of a TLP, with earlier traffic still in the bridge. The queue at the
+other side often holds 10 to 30 TLPs when the event fires.
+
+When a link goes down, its controller finishes the TLP whose first beat was
+taken and discards every TLP it had not started, as a transaction layer does
+when its link goes down. Through a reset of the bridge alone the controller
+keeps its queue but gives up the TLP it presents, which is then lost whole. The
+model classifies every queued TLP of the reset side again against the
+registers as reset, so its BAR2 and BAR4 requests get UR because forwarding is
+off, and its completions meet quarantined tags and are dropped as unexpected.
+
+A TLP of the other side that was not taken at the event, or was taken within 8
+cycles before it, may have the outcome from before or after the event. A TLP
+taken more than 64 cycles after a link goes down or returns must have the
+outcome from after it. A request toward a reset side must be refused when it is
+taken more than 64 cycles after the reset asserts and before the reset is
+released, and forwarded when it is taken more than 128 cycles after the
+release, except a BAR2 or BAR4 read taken before the quarantine below ends,
+which must get UR.
+
+The model computes the read quarantine that follows a reset from the
+specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
+clock after that side's internal reset is released, on the third clock edge
+after its reset input rises. A read predicted within 16 cycles of both clocks
+either side of that end may have either outcome, and exactly one of them must
+be seen. Tests that wait for the quarantine wait for its end in the model and
+then check that the bridge's quarantine flags are low.
+
+After the traffic stops, the test waits until every expectation that no event
+made optional is met, and at least 10 ticks of the completion timeout so that
+the last timeouts and late completions arrive, before its final checks.
 
 Every MSI-X event that the model knows will happen must be followed by a
 request for its vector that comes after every forwarded write expected before
@@ -147,13 +174,32 @@ reset of a side drops the events pending at that side. At the other side, an
 event caused by the reset side becomes possible only, unless a forwarded write
 sent after its cause has already left. Requests of one vector merge, so a
 request that overtakes its writes is hidden when a later request of that
-vector follows them. The read quarantine that follows a reset is taken into
-the model from the design's quarantine outputs, not computed from
-CPL_TIMEOUT_RESET.
+vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
 1000 on the default build.
+
+Refusal window test
+-------------------
+
+When a link goes down, the reads queued toward it are refused by bn_npt,
+whose refusal queue holds NP_DEPTH entries. That depth rests on the other side
+seeing the link down before the non-posted slots released by the refusals
+return to it. refusal_window tests that window. Side B's NP ready is held low,
+so the NP queue toward B fills and further reads wait at side A. Side A's
+completion ready is low, so no UR completion can leave toward A. B's NP ready
+then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
+their slots to A, and B's link goes down 0 to 11 B cycles later. A therefore
+admits reads in the cycles in which the returned slots and the link state
+cross into its domain. Each round sends NP_DEPTH, 2 x NP_DEPTH or 3 x NP_DEPTH
+reads, and the last 12 rounds first leave 3 reads outstanding on B's link,
+which the link-down flush owes a UR completion. Side B's completer holds every
+read, so every read must get exactly one UR completion once A's completion
+ready is high again, within 6,000 cycles. UR error reports at A are allowed
+but not required, because the refusals at A's ingress and those of
+containment cannot be told apart at the ports. After each round B's link
+returns and two reads must complete normally.
 
 bn_npt unit tests
 =================

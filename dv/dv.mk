@@ -101,6 +101,7 @@ DV_ARGS_tags_busy := $(DV_SKEW_AB)
 DV_ARGS_link := $(DV_SKEW_AB)
 DV_ARGS_ido_fast := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.222
 DV_ARGS_reset_skew := $(DV_SKEW_AB)
+DV_ARGS_refusal := $(DV_SKEW_AB)
 DV_ARGS_plain_sweep := +NO_READ_WAIT
 DV_ARGS_plain_timeout_reset := +NO_READ_WAIT
 

@@ -25,7 +25,7 @@
   // period that follows it have ended, with the readies of both sides high
   localparam int unsigned RND_HANDSHAKE = 128;
 
-  // Predictions kept per side for the events, more than a receive queue and a burst hold
+  // Predictions kept per side for the events before those of TLPs taken long ago are dropped
   localparam int unsigned RND_TRACKED = 48;
 
   typedef struct {
@@ -224,10 +224,16 @@
     return rnd_reg_write(x, offset, data);
   endfunction
 
-  // Keep the last predictions handed to a controller, for the events that meet them
+  // Keep the predictions handed to a controller, for the events that meet them, until their
+  // TLPs have been taken for longer than an event can race with
   function void rnd_track(int x, bn_pred pred);
     rnd_recent[x].push_back(pred);
-    if (rnd_recent[x].size() > RND_TRACKED) void'(rnd_recent[x].pop_front());
+    if (rnd_recent[x].size() <= RND_TRACKED) return;
+    for (int i = rnd_recent[x].size() - 1; i >= 0; i--) begin
+      if (rnd_recent[x][i].request.t_enter != 0
+          && rnd_recent[x][i].request.enter_cycle + RND_RACE < env.ctrl[x].cycle)
+        rnd_recent[x].delete(i);
+    end
   endfunction
 
   function void rnd_maybe(int y, int unsigned vector, int unsigned count = 1);
@@ -883,10 +889,19 @@
     end
   endtask
 
-  // Queue a burst at side x on top of what its controller already holds, so that its
-  // port is still busy well after the event
-  task rnd_burst(int x, bit peer, int unsigned most);
+  // Queue a burst at side x on top of what its controller already holds. Each TLP of the
+  // burst is held back until a random time up to spread cycles away, and the controller
+  // keeps its queue in order, so the queue drains over that time and its TLPs are taken
+  // before, during and after the periods that the event starts.
+  task rnd_burst(int x, bit peer, int unsigned most, int unsigned spread);
+    realtime due;
+    int unsigned first;
+    first = env.ctrl[x].rx_queue.size();
     repeat ($urandom_range(1, most)) rnd_inject(x, peer);
+    for (int i = first; i < env.ctrl[x].rx_queue.size(); i++) begin
+      due = $realtime + env.ctrl[x].period_ns * real'($urandom_range(spread));
+      if (env.ctrl[x].rx_queue[i].t_release < due) env.ctrl[x].rx_queue[i].t_release = due;
+    end
     rnd_note(x, $sformatf("receive queue of %0d at an event", env.ctrl[x].rx_queue.size()));
   endtask
 
@@ -909,6 +924,12 @@
     end
     if (left > 0) cycles($urandom_range(left - 1), v);
   endtask
+
+  // A TLP that met an event from index first on is still queued
+  function bit rnd_raced_waiting(int unsigned first);
+    for (int i = first; i < rnd_raced.size(); i++) if (rnd_raced[i].request.t_enter == 0) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function bn_pred rnd_pred_of(int x, bn_tlp tlp);
     foreach (rnd_recent[x][i]) if (rnd_recent[x][i].request == tlp) return rnd_recent[x][i];
@@ -1070,9 +1091,15 @@
   // Outcomes left open for the TLPs of side x that were not yet taken or taken just before
   // an event of side v
   function void rnd_race(int x, int v, int unsigned kind);
+    int unsigned untracked;
     rnd_event_last[x] = env.ctrl[x].cycle;
-    env.check(rnd_recent[x].size() < RND_TRACKED || rnd_recent[x][0].request.t_enter != 0, $sformatf(
-              "side %0d had no more TLPs waiting at an event than are tracked", x));
+    untracked = 0;
+    foreach (env.ctrl[x].rx_queue[i])
+    if (rnd_to_peer(env.ctrl[x].rx_queue[i]) && rnd_pred_of(x, env.ctrl[x].rx_queue[i]) == null)
+      untracked++;
+    env.check(untracked == 0, $sformatf(
+              "side %0d knows the prediction of each of the %0d TLPs queued at an event (%0d unknown)",
+              x, env.ctrl[x].rx_queue.size(), untracked));
     foreach (rnd_recent[x][i]) begin
       if (rnd_recent[x][i].request.t_enter != 0
           && rnd_recent[x][i].request.enter_cycle + RND_RACE < env.ctrl[x].cycle)
@@ -1143,6 +1170,8 @@
   task rnd_link_down(int v);
     bit ready;
     int o;
+    int unsigned raced_first;
+    int unsigned waited;
     bn_tlp given_up[$];
     o = 1 - v;
     say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
@@ -1152,8 +1181,8 @@
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_burst(o, 1'b1, 10);
-    rnd_burst(v, 1'b0, 4);
+    rnd_burst(o, 1'b1, 10, 300);
+    rnd_burst(v, 1'b0, 4, 0);
     rnd_meet(v);
     rnd_hold[o] = 1'b1;
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
@@ -1170,6 +1199,7 @@
     rnd_link_lost[v] = 1'b1;
     env.model.read_by_tag[v].delete();
     env.model.orphaned[v].delete();
+    raced_first = rnd_raced.size();
     foreach (env.sb.exp_p[v][i]) rnd_watch_p[v].push_back(env.sb.exp_p[v][i]);
     env.sb.make_optional(v, 1'b1, 1'b1, 1'b1, 1'b0);
     rnd_owe_reads(o);
@@ -1186,8 +1216,16 @@
     rnd_hold[o] = 1'b0;
     cycles($urandom_range(300, 1500), v);
 
-    // Bring the link back while the other side has a queue of TLPs toward it
-    rnd_burst(o, 1'b1, 10);
+    // Bring the link back while the other side has a queue of TLPs toward it, once the
+    // TLPs that met the link going down have been taken
+    waited = 0;
+    while (rnd_raced_waiting(raced_first) && waited < 8000) begin
+      cycles(1, o);
+      waited++;
+    end
+    env.check(!rnd_raced_waiting(raced_first), $sformatf(
+              "side %0d took the TLPs that met the link going down within %0d cycles", o, waited));
+    rnd_burst(o, 1'b1, 10, 300);
     rnd_meet(o);
     rnd_hold[o] = 1'b1;
     say($sformatf("link up meets %0d open expectations, %s", env.sb.pending(), rnd_port_state(o)));
@@ -1264,8 +1302,8 @@
       rnd_note(v, "event skipped");
       return;
     end
-    rnd_burst(o, 1'b1, 10);
-    rnd_burst(v, 1'b0, 4);
+    rnd_burst(o, 1'b1, 10, 8 * int'(env.model.side[v].cpl_timeout_reset) + 400);
+    rnd_burst(v, 1'b0, 4, 0);
     rnd_meet(v);
     rnd_hold[o] = 1'b1;
     say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
@@ -1319,7 +1357,7 @@
     // Doorbells and messages from v inside the crossing toward o may be lost
     rnd_all_uncertain(o);
     rnd_link_event(o, 1'b1);
-    cycles($urandom_range(10, 60), v);
+    cycles($urandom_range(10, 300), v);
 
     // Accesses presented as the reset ends, at v a register read and a write that
     // finds forwarding off, at o a write that may be dropped or forwarded
