@@ -863,6 +863,19 @@
     if (!ready) say($sformatf("register access still queued, event skipped, %s", rnd_port_state(v)));
   endtask
 
+  // Stop the traffic of side x, so that every TLP it sends until the traffic resumes is known
+  // before the event and is raced by it
+  task rnd_park(int x);
+    int unsigned waited;
+    rnd_hold[x] = 1'b1;
+    waited = 0;
+    while (!rnd_parked[x] && waited < 24 * RND_TICK) begin
+      cycles(1, x);
+      waited++;
+    end
+    env.check(rnd_parked[x], $sformatf("side %0d stopped its traffic for an event", x));
+  endtask
+
   function void rnd_resume();
     rnd_hold = '{0, 0};
   endfunction
@@ -1041,6 +1054,11 @@
     pred.optional = 1'b1;
     if (pred.err_valid && pred.err_kind_known) rnd_slack[x][int'(pred.err_kind)]++;
     alt.optional = 1'b1;
+
+    // A register read answered later may return any value its register held since the send
+    alt.hist = pred.hist;
+    alt.hist_floor = pred.hist_floor;
+    alt.data_any = pred.data_any;
     env.sb.add(alt);
     rnd_raced.push_back(pred);
     rnd_raced_alt.push_back(alt);
@@ -1092,14 +1110,21 @@
   // an event of side v
   function void rnd_race(int x, int v, int unsigned kind);
     int unsigned untracked;
+    string first_unknown;
     rnd_event_last[x] = env.ctrl[x].cycle;
     untracked = 0;
-    foreach (env.ctrl[x].rx_queue[i])
-    if (rnd_to_peer(env.ctrl[x].rx_queue[i]) && rnd_pred_of(x, env.ctrl[x].rx_queue[i]) == null)
-      untracked++;
+    first_unknown = "";
+    // The queue of a reset side itself is classified again after the reset
+    foreach (env.ctrl[x].rx_queue[i]) begin
+      if (x != v && rnd_to_peer(env.ctrl[x].rx_queue[i])
+          && rnd_pred_of(x, env.ctrl[x].rx_queue[i]) == null) begin
+        if (untracked == 0) first_unknown = env.ctrl[x].rx_queue[i].describe();
+        untracked++;
+      end
+    end
     env.check(untracked == 0, $sformatf(
-              "side %0d knows the prediction of each of the %0d TLPs queued at an event (%0d unknown)",
-              x, env.ctrl[x].rx_queue.size(), untracked));
+              "side %0d knows the prediction of each of the %0d TLPs queued at an event (%0d unknown %s)",
+              x, env.ctrl[x].rx_queue.size(), untracked, first_unknown));
     foreach (rnd_recent[x][i]) begin
       if (rnd_recent[x][i].request.t_enter != 0
           && rnd_recent[x][i].request.enter_cycle + RND_RACE < env.ctrl[x].cycle)
@@ -1181,10 +1206,10 @@
       rnd_note(v, "event skipped");
       return;
     end
+    rnd_park(o);
     rnd_burst(o, 1'b1, 10, 300);
     rnd_burst(v, 1'b0, 4, 0);
     rnd_meet(v);
-    rnd_hold[o] = 1'b1;
     if (env.ctrl[v].rx_presenting && env.ctrl[v].rx_beat == 0) begin
       given_up.push_back(env.ctrl[v].rx_cur);
       env.ctrl[v].abort_rx();
@@ -1225,9 +1250,9 @@
     end
     env.check(!rnd_raced_waiting(raced_first), $sformatf(
               "side %0d took the TLPs that met the link going down within %0d cycles", o, waited));
+    rnd_park(o);
     rnd_burst(o, 1'b1, 10, 300);
     rnd_meet(o);
-    rnd_hold[o] = 1'b1;
     say($sformatf("link up meets %0d open expectations, %s", env.sb.pending(), rnd_port_state(o)));
     env.model.side[v].link = LINK_L0;
     env.ctrl[v].set_link(LINK_L0);
@@ -1302,10 +1327,10 @@
       rnd_note(v, "event skipped");
       return;
     end
+    rnd_park(o);
     rnd_burst(o, 1'b1, 10, 8 * int'(env.model.side[v].cpl_timeout_reset) + 400);
     rnd_burst(v, 1'b0, 4, 0);
     rnd_meet(v);
-    rnd_hold[o] = 1'b1;
     say($sformatf("reset meets %0d open expectations, %s, %s", env.sb.pending(),
                   rnd_port_state(0), rnd_port_state(1)));
 
@@ -1353,6 +1378,16 @@
     rnd_certain_first[v].delete();
     rnd_certain_count[v].delete();
     rnd_before[v].delete();
+
+    // Peer writes from o still queued may reach v's registers after the reset, before or
+    // after v's configuration maps doorbells 8 to 11 to the shared vector
+    for (int i = raced_first; i < rnd_raced.size(); i++) begin
+      if (rnd_raced[i].request.cls() != CLS_P || rnd_raced[i].route != ROUTE_INT) continue;
+      rnd_loosen(v, rnd_raced[i].request, 1'b1);
+      if ((rnd_raced[i].request.addr() & 64'h1fff) == 64'(REG_PEER_DB_SET)
+          && (bn_ref_model::payload_dword(rnd_raced[i].request, 0) & 32'h0f00) != 0)
+        rnd_maybe(v, int'(RND_SHARED_VEC));
+    end
 
     // Doorbells and messages from v inside the crossing toward o may be lost
     rnd_all_uncertain(o);
@@ -1438,6 +1473,15 @@
       rnd_slack[v][k] = 0;
     end
     while (env.model.quarantine_state(o) != QUARANTINE_OFF) cycles(1, o);
+
+    // Let v take its configuration before the traffic resumes, so that no peer write from o
+    // reaches a scratchpad ahead of the configuration's write to it
+    waited = 0;
+    while (!env.ctrl[v].rx_idle() && waited < 8000) begin
+      cycles(1, v);
+      waited++;
+    end
+    env.check(env.ctrl[v].rx_idle(), $sformatf("side %0d took its configuration after its reset", v));
 
     // The write at the reset end may have been dropped, so later requests need not wait for it
     env.sb.delivered_p = env.model.p_count;
