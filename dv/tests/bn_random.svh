@@ -42,6 +42,7 @@
   bit rnd_hold[2];
   bit rnd_parked[2];
   bit rnd_link_lost[2];
+  bit rnd_short_timeout[2];
   bit rnd_events_on;
   bit rnd_events_left;
   int unsigned rnd_events_done[string];
@@ -680,6 +681,10 @@
 
     // No timeouts while an event waits for the bridge to go idle
     if (rnd_events_on && fate < 3) fate = 99;
+
+    // Until a reset side has taken its configuration, its completion timeout is at the reset
+    // value, so answer its reads at once and without faults
+    if (rnd_short_timeout[s]) fate = 99;
     at = $urandom_range(parts.size() - 1);
     stray_at = 1000;
 
@@ -758,13 +763,14 @@
     // Latency of the first part, small gaps after
     due = $realtime + period * ($urandom_range(9) == 0 ? $urandom_range(300, 700) :
                                 $urandom_range(20, 200));
+    if (rnd_short_timeout[s]) due = $realtime + period * $urandom_range(20, 60);
     if (rnd_trace)
       say($sformatf("plan %0d parts at side %0d tag %0d due %0t for %s", parts.size(), s, tag, due,
                     original.describe()));
     foreach (parts[i]) begin
       rnd_schedule(s, rnd_item(due, parts[i], i == stray_at ? RND_UNEXP : RND_FWD, tag,
                                i == parts.size() - 1));
-      due += period * $urandom_range(0, 12);
+      due += period * (rnd_short_timeout[s] ? 0 : $urandom_range(0, 12));
     end
     rnd_note(s, "read completed");
   endfunction
@@ -1356,6 +1362,7 @@
     foreach (queued[i]) rnd_withdraw(v, queued[i], 1'b0);
     env.model.side[v].reset();
     env.model.side[v].in_reset = 1'b1;
+    rnd_short_timeout[v] = 1'b1;
     raced_first = rnd_raced.size();
     rnd_race(o, v, RND_RESET);
     rnd_race(v, v, RND_RESET);
@@ -1482,6 +1489,7 @@
       waited++;
     end
     env.check(env.ctrl[v].rx_idle(), $sformatf("side %0d took its configuration after its reset", v));
+    rnd_short_timeout[v] = 1'b0;
 
     // The write at the reset end may have been dropped, so later requests need not wait for it
     env.sb.delivered_p = env.model.p_count;
@@ -1544,6 +1552,7 @@
     end
     rnd_hold = '{0, 0};
     rnd_link_lost = '{0, 0};
+    rnd_short_timeout = '{0, 0};
     rnd_events_on = 1'b0;
   endtask
 
