@@ -129,14 +129,17 @@ reports and the counters at the end. Where the specification leaves two
 outcomes open (a write taken as a reset ends is forwarded or dropped), the
 test accepts exactly those and counts them.
 
-Before a link or reset event the test stops new requests at the side of the
-event until its receive queue holds only memory requests, malformed requests
-and completions, and neither side sends table writes. The other side keeps
-sending. The test then queues a burst of up to 10 TLPs at the other side and
-up to 4 at the side of the event, on top of what each controller already
-holds, and fires the event while both ports are at a first beat or in the
-middle of a TLP, with earlier traffic still in the bridge. The queue at the
-other side often holds 10 to 30 TLPs when the event fires.
+Before a link or reset event the test stops new requests at both sides and
+lets neither send table writes, then waits until the receive queue of the side
+of the event holds only memory requests, malformed requests and completions.
+Whatever the other side's controller holds stays queued. The test then queues
+a burst of up to 10 TLPs at the other side and up to 4 at the side of the
+event, and fires the event while both ports are at a first beat or in the
+middle of a TLP, with earlier traffic still in the bridge. Each TLP of the
+other side's burst is held back for a random time, up to 300 cycles for a link
+event and up to the post-reset quarantine plus 400 cycles for a reset, so its
+queue drains before, during and after the periods that the event starts. The
+queue at the other side holds 2 to 80 TLPs when the event fires.
 
 When a link goes down, its controller finishes the TLP whose first beat was
 taken and discards every TLP it had not started, as a transaction layer does
@@ -158,10 +161,14 @@ which must get UR.
 The model computes the read quarantine that follows a reset from the
 specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
 clock after that side's internal reset is released, on the third clock edge
-after its reset input rises. A read predicted within 16 cycles of both clocks
-either side of that end may have either outcome, and exactly one of them must
-be seen. Tests that wait for the quarantine wait for its end in the model and
+after its reset input rises. A read predicted within a margin of 16 cycles of
+each clock on either side of that end may have either outcome, and exactly one
+of them must be seen. Tests that wait for the quarantine wait for its end in the model and
 then check that the bridge's quarantine flags are low.
+
+Until a reset side has taken its configuration, its completion timeout is at
+its reset value, so the completer answers the reads that leave at that side
+within 60 cycles and without faults.
 
 After the traffic stops, the test waits until every expectation that no event
 made optional is met, and at least 10 ticks of the completion timeout so that
@@ -170,9 +177,11 @@ the last timeouts and late completions arrive, before its final checks.
 Every MSI-X event that the model knows will happen must be followed by a
 request for its vector that comes after every forwarded write expected before
 the event and taken by the controller, also across link events and resets. A
-reset of a side drops the events pending at that side. At the other side, an
-event caused by the reset side becomes possible only, unless a forwarded write
-sent after its cause has already left. Requests of one vector merge, so a
+reset of a side drops the events pending at that side, and a peer write of the
+other side still queued at the reset may reach the reset side's registers
+after it, so its scratchpad value and its interrupt become possible. At the
+other side, an event caused by the reset side becomes possible only, unless a
+forwarded write sent after its cause has already left. Requests of one vector merge, so a
 request that overtakes its writes is hidden when a later request of that
 vector follows them.
 
