@@ -1320,6 +1320,7 @@
     bn_tlp aborted;
     bn_tlp queued[$];
     int unsigned raced_first;
+    int unsigned offset;
     bn_pred fwd;
     bn_pred drop;
     int unsigned waited;
@@ -1386,9 +1387,18 @@
     rnd_certain_count[v].delete();
     rnd_before[v].delete();
 
-    // Peer writes from o still queued may reach v's registers after the reset, before or
-    // after v's configuration maps doorbells 8 to 11 to the shared vector
+    // Peer reads from o still queued read v's scratchpads as reset, and peer writes from o
+    // may reach v's registers after the reset, before or after v's configuration maps
+    // doorbells 8 to 11 to the shared vector
     for (int i = raced_first; i < rnd_raced.size(); i++) begin
+      if (rnd_raced[i].request.cls() == CLS_NP && rnd_raced[i].route == ROUTE_INT
+          && rnd_raced[i].hist != null) begin
+        offset = int'(rnd_raced[i].request.addr() & 64'h1fff);
+        if (offset >= int'(REG_PEER_SPAD) && offset < int'(REG_PEER_SPAD) + 32) begin
+          rnd_raced[i].hist = rnd_spad[v][(offset - int'(REG_PEER_SPAD)) / 4];
+          rnd_raced[i].hist_floor = 0;
+        end
+      end
       if (rnd_raced[i].request.cls() != CLS_P || rnd_raced[i].route != ROUTE_INT) continue;
       rnd_loosen(v, rnd_raced[i].request, 1'b1);
       if ((rnd_raced[i].request.addr() & 64'h1fff) == 64'(REG_PEER_DB_SET)
@@ -1415,6 +1425,10 @@
     void'(rnd_reg_read(v, REG_ID));
     tlp = rnd_request(v, 1'b1, rnd_write_size(), 1'b0);
     void'(rnd_send(v, tlp, "write"));
+
+    // Restore the completion timeout ahead of the rest of the configuration, because the
+    // completions for reads issued on v's link queue behind it at v's controller
+    env.reg_write(v, REG_CPL_TIMEOUT, RND_TICK);
     taken = env.ctrl[v].rx_taken;
     env.ctrl[v].vif.rst_n = 1'b1;
     waited = 0;
