@@ -166,8 +166,10 @@ each clock on either side of that end may have either outcome, and exactly one
 of them must be seen. Tests that wait for the quarantine wait for its end in the model and
 then check that the bridge's quarantine flags are low.
 
-Until a reset side has taken its configuration, its completion timeout is at
-its reset value, so the completer answers the reads that leave at that side
+After a reset the test writes CPL_TIMEOUT of the reset side ahead of the rest
+of its configuration, because completions for reads issued on that side's
+link queue behind the configuration at its controller. Until the side has
+taken its configuration, the completer answers the reads that leave there
 within 60 cycles and without faults.
 
 After the traffic stops, the test waits until every expectation that no event

@@ -667,6 +667,23 @@
       foreach (parts[i]) rnd_schedule(s, rnd_item(due + period * i, parts[i], RND_FWD, tag,
                                                   i == parts.size() - 1));
       rnd_note(s, "orphaned read completed");
+
+      // A read that left as its requester's link went down may have had its tag freed by
+      // then, so its completions may also be dropped as unexpected
+      if (env.ctrl[1-s].cycle < rnd_event_last[1-s] + RND_LATE) begin
+        foreach (parts[i]) begin
+          err = new();
+          err.ingress = s;
+          err.request = parts[i];
+          err.route = ROUTE_DROP;
+          err.err_valid = 1'b1;
+          err.err_kind = ERR_UNEXP_CPL;
+          err.optional = 1'b1;
+          env.sb.add(err);
+          rnd_slack[s][int'(ERR_UNEXP_CPL)]++;
+        end
+        rnd_note(s, "orphaned read that left at its requester's link down");
+      end
       return;
     end
     if (!env.model.read_by_tag[s].exists(tag)) return;
