@@ -152,11 +152,13 @@ off, and its completions meet quarantined tags and are dropped as unexpected.
 A TLP of the other side that was not taken at the event, or was taken within 8
 cycles before it, may have the outcome from before or after the event. A TLP
 taken more than 64 cycles after a link goes down or returns must have the
-outcome from after it. A request toward a reset side must be refused when it is
-taken more than 64 cycles after the reset asserts and before the reset is
-released, and forwarded when it is taken more than 128 cycles after the
-release, except a BAR2 or BAR4 read taken before the quarantine below ends,
-which must get UR.
+outcome from after it. A read of the side whose link went down that still
+leaves at the other side within 64 cycles is orphaned, and its completions may
+be discarded silently or dropped as unexpected. A request toward a reset side
+must be refused when it is taken more than 64 cycles after the reset asserts
+and before the reset is released, and forwarded when it is taken more than 128
+cycles after the release, except a BAR2 or BAR4 read taken before the
+quarantine below ends, which must get UR.
 
 The model computes the read quarantine that follows a reset from the
 specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
