@@ -95,6 +95,7 @@ cpl_glitch_short    Link down for one cycle in the middle of a completion
 gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
 rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
+stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
 refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
@@ -276,11 +277,13 @@ bn_ord       hold          bmc    abc bmc3         40       After a reset reques
 bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
 bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
+bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 47)
+bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 37)
 bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
 bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
+bn_ord_hold  stopped_clock prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half runs or starts a TLP on a value sampled before a reset of the other half
 bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
@@ -323,11 +326,33 @@ In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
 are skipped. A half may run only if the other half has passed CLEAR out of
 reset since that half's last reset and since this half last ran, as sampled
-through the state synchronizer. The one-clock proofs close by induction of
-length 20 without added invariants. The two-clock checks are bounded at 48
-steps, which does not reach every worst case. The stopped-clock run finds
-that a read half whose clock stops through a whole write-half reset runs once
-on the READY it held from before that reset.
+through the state synchronizer. With two clocks, a half may also run only if
+the other half was in reset at no step from the one in which its synchronizer
+sampled the value it acts on, and a running half must assert its stop request
+in every step from a reset of the other half to its own next edge, even when
+that reset began and ended between two of its edges. The one-clock proofs
+close by induction of length 20 without added invariants, and the
+stopped-clock proof closes by PDR in about 30 seconds. With the reset
+synchronizer that catches the other domain's reset removed from a copy of the
+RTL, the stopped-clock proof fails at step 23, where a read half whose clock
+stopped through a whole write-half reset runs on without a stop request. The
+two recovery runs reach such a reset of each half and show that the handshake
+still ends after it.
+
+The two-clock checks of the bound are bounded at 48 steps. The clock fairness
+lets one edge of the slower clock take up to 8 steps, so at a clock ratio near
+3 the slower clock reaches its 17th edge after the start reset only at about
+step 170, and a reset in mid-run adds its own handshake. Depth 48 reaches that
+edge after the start reset at ratios up to about 1.2. The bound fails only
+when the slower clock also reaches 17 edges, and a handshake step taken in the
+faster domain lasts less than one cycle of the slower clock, so the handshake
+is longest in cycles of the slower clock when the two clocks are equal. That
+is an argument and not a proof. The bound after a reset in mid-run with two
+clocks, and at larger ratios, is not checked by these runs. PDR ran 5 to 7
+minutes of one core on single_two and on two_clock without closing, and
+induction of length 40 on single_two had not finished after 13 minutes. A
+bounded run of two_clock toward depth 170 needed about 50 seconds for each
+step by step 48, so it was stopped there.
 
 Link-down drain bounds
 ----------------------
@@ -493,19 +518,38 @@ Gate-level runs
 
 Two checks run outside CI on the synthesized netlist of the reduced top, whose
 sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
-``make synth`` run of those sizes.
+``make synth`` run of those sizes, or run ``make synth
+'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. That synthesis
+takes about 20 minutes and 1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
 models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
 cycles from an unknown state and then released, and the 12 control outputs of
 each side are sampled before every rising edge for 400 cycles. The check
-passes when no sample is unknown.
+passes when no sample is unknown. The build and run take about 3 minutes and
+3 GB.
 
 ``make gl-test`` writes plain cell models from the Liberty functions and
 flattens the netlist onto them with Yosys. The clock gates and memory macros
-stay as instances. It then runs one top-level test (GL_RUN, posted by default)
-in Verilator against the same reference model as the RTL runs. The build
-takes about 12 minutes and 4 GB, most of it in flattening and Verilator.
+stay as instances. The netlist takes the testbench's sizes, queue depths
+included, as parameters at the values it was synthesized with. It then runs
+one top-level test (GL_RUN, posted by default) in Verilator against the same
+reference model as the RTL runs. The build takes 12 to 20 minutes and 4 GB,
+most of it in flattening and Verilator.
+
+A register array that is reset in a loop can be mapped by synthesis to a
+memory whose reset is one of its write ports. Each flop then takes its reset
+only under its write enable, and the gates built from that can keep an unknown
+value through reset in a four-state simulator, although they give 0 in
+silicon. The tag ages of bn_npt_tags failed the X check this way (the next
+state of some age bits reduced to ``age & ~age`` under reset), so they are now
+a packed register of their own with reset ahead of the counter. A Yosys
+equivalence run (equiv_induct, not kept in the repository) showed the new
+bn_npt_tags equal to the old one at 4 and 8 tags. The present reduced netlist
+still has 1,902 flops in such arrays (the other tag fields, the drain queues
+of bn_npt and queues of bn_ord). They pass the check, but a later netlist can
+bring the same failure back on one of them, so run the X check after every
+change that reaches synthesis.
 
 Mutants
 =======
