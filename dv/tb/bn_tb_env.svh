@@ -406,6 +406,7 @@ class bn_env #(
     check(!ctrl[0].vif.quarantine && !ctrl[1].vif.quarantine, $sformatf(
           "read quarantine over %0d cycles of side A later, %0d ticks of %0d cycles after each reset",
           waited, bn_ref_model::QUARANTINE_TICKS, model.side[0].cpl_timeout_reset));
+    repeat (2) @(posedge ctrl[0].vif.clk);
   endtask
 
   // Wait until every expectation is met or a cycle budget ends
