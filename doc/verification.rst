@@ -103,10 +103,10 @@ random              Mixed traffic both ways for 100,000 cycles (60,000 in the la
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
 first-cycle reset tests. A fifth build, min, sets every queue depth to the
-smallest the specification allows and runs the sweep and the link-down,
-flush and refusal_window tests, so its a_drain_bound assertion checks the local containment
-bound at those depths. It runs with ``make DV_CONFIGS=min test-top``, outside
-CI. A test listed in ``dv/tests/known_issues.txt`` still
+smallest the specification allows and runs the sweep and the link-down, flush
+and refusal_window tests, so its a_drain_bound assertion checks the local
+containment bound at those depths. It runs with ``make DV_CONFIGS=min
+test-top``, outside CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
 
 Random test
@@ -166,8 +166,8 @@ specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
 clock after that side's internal reset is released, on the third clock edge
 after its reset input rises. A read predicted within a margin of 16 cycles of
 each clock on either side of that end may have either outcome, and exactly one
-of them must be seen. Tests that wait for the quarantine wait for its end in the model and
-then check that the bridge's quarantine flags are low.
+of them must be seen. Tests that wait for the quarantine wait for its end in
+the model and then check that the bridge's quarantine flags are low.
 
 After a reset the test writes CPL_TIMEOUT of the reset side ahead of the rest
 of its configuration, because completions for reads issued on that side's
@@ -186,9 +186,9 @@ reset of a side drops the events pending at that side, and a peer write of the
 other side still queued at the reset may reach the reset side's registers
 after it, so its scratchpad value and its interrupt become possible. At the
 other side, an event caused by the reset side becomes possible only, unless a
-forwarded write sent after its cause has already left. Requests of one vector merge, so a
-request that overtakes its writes is hidden when a later request of that
-vector follows them.
+forwarded write sent after its cause has already left. Requests of one vector
+merge, so a request that overtakes its writes is hidden when a later request
+of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
