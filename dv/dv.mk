@@ -59,7 +59,7 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   np_discard:55:np_discard cpl_flush_short:56:cpl_flush_short \
   credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
   cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
-  stopped_reset:63:stopped_reset
+  stopped_reset:63:stopped_reset refusal:64:refusal_window
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset
@@ -67,7 +67,7 @@ DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
-  link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short
+  link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:64:refusal_window
 
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.
@@ -101,6 +101,7 @@ DV_ARGS_tags_busy := $(DV_SKEW_AB)
 DV_ARGS_link := $(DV_SKEW_AB)
 DV_ARGS_ido_fast := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.222
 DV_ARGS_reset_skew := $(DV_SKEW_AB)
+DV_ARGS_refusal := $(DV_SKEW_AB)
 DV_ARGS_plain_sweep := +NO_READ_WAIT
 DV_ARGS_plain_timeout_reset := +NO_READ_WAIT
 

@@ -103,6 +103,7 @@ class bn_tests #(
       "cpl_glitch_short": test_cpl_glitch_short();
       "cpl_gap_down": test_cpl_gap_down();
       "stopped_reset": test_stopped_reset();
+      "refusal_window": test_refusal_window();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -114,5 +115,6 @@ class bn_tests #(
   `include "bn_tests_power.svh"
   `include "bn_tests_reset.svh"
   `include "bn_tests_stopclk.svh"
+  `include "bn_tests_refusal.svh"
   `include "bn_random.svh"
 endclass
