@@ -1210,6 +1210,13 @@ Posted TLPs from x already queued toward y are still delivered.
 Discarded completions of orphaned tags raise no error, but the timeout of an
 orphaned tag raises ERR_CPL_TIMEOUT at y as usual.
 
+X's link state and reset reach y's domain through a synchronizer, so a read
+of x's hosts can still leave at y's port in the cycles before x's down state
+has crossed. The outcome for such a read is free between two cases: its tag
+is orphaned and the completion discarded without an error, or the completion
+finds no tag waiting for it and is dropped as unexpected (CNT_UNEXP_CPL and
+ERR_UNEXP_CPL at y). In both cases nothing reaches x.
+
 Power management
 ================
 

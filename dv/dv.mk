@@ -78,9 +78,9 @@ DV_RUNS_RANDOM_large := random10:110:random random11:111:random random12:112:ran
 DV_RUNS_default += $(DV_RUNS_RANDOM_default)
 DV_RUNS_small += $(DV_RUNS_RANDOM_small)
 DV_RUNS_large += $(DV_RUNS_RANDOM_large)
-DV_ARGS_random2 := $(DV_SKEW_AB)
+DV_ARGS_random2 = $(DV_SKEW_AB)
 DV_ARGS_random5 := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.233
-DV_ARGS_random8 := $(DV_SKEW_AB)
+DV_ARGS_random8 = $(DV_SKEW_AB)
 DV_ARGS_random10 := +RANDOM_CYCLES=60000
 DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
