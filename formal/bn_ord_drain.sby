@@ -1,21 +1,27 @@
 [tasks]
-local
-long
+queues
+bound
+short
 
 [options]
-local: mode prove
-long: mode bmc
-long: depth 54
-long: expect fail
-long: vcd off
+queues: mode prove
+queues: depth 1
+bound: mode bmc
+bound: depth 66
+short: mode bmc
+short: depth 40
+short: expect fail
+short: vcd off
 
 [engines]
-local: abc pdr
-long: abc bmc3
+queues: smtbmc bitwuzla
+bound: abc bmc3
+short: abc bmc3
 
 [script]
-local: read_slang --top bn_ord_drain_fv -U SYNTHESIS -f files.f -y rtl --libext .sv
-long: read_slang --top bn_ord_drain_fv -G CHECK_CYCLES=36 -U SYNTHESIS -f files.f -y rtl --libext .sv
+queues: read_slang --top bn_ord_drain_fv -G CHECKS=3 -U SYNTHESIS -f files.f -y rtl --libext .sv
+bound: read_slang --top bn_ord_drain_fv -G FROM_DOWN=1 -G CHECKS=5 -U SYNTHESIS -f files.f -y rtl --libext .sv
+short: read_slang --top bn_ord_drain_fv -G FROM_DOWN=1 -G CHECKS=5 -G CHECK_CYCLES=36 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_drain_fv
 memory_map
 opt -fast
@@ -23,4 +29,5 @@ opt -fast
 [files]
 files.f bn_ord_drain.f
 bn_ord_drain_fv.sv
+bn_ord_drain_inv.svh
 rtl ../rtl

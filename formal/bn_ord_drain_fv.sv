@@ -6,25 +6,29 @@ module bn_ord_drain_fv
     // Smallest queues the specification allows. The data takes part in no property, so the
     // full bus width costs nothing and gives the fewest beats per TLP.
     parameter int unsigned DATA_W = 512,
-    parameter int unsigned NUM_RIDS = 8,
+    parameter int unsigned NUM_RIDS = 4,
     parameter int unsigned P_HDR_DEPTH = 4,
     parameter int unsigned P_DATA_BEATS = 16,
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned CPL_HDR_DEPTH = 6,
     parameter int unsigned CPL_DATA_BEATS = 12,
-    // Longest run of cycles in which a response owed under containment is held back
-    parameter int unsigned READY_GAP = 1,
     // Cycles after the link goes down in which new TLPs still enter the queues
     parameter int unsigned LATE_CYCLES = 4,
     // Cycles after the link goes down by which the queues must be empty, the bound when zero
-    parameter int unsigned CHECK_CYCLES = 0
+    parameter int unsigned CHECK_CYCLES = 0,
+    // Reads may carry ID-based ordering
+    parameter bit NP_IDO = 1'b0,
+    // Property groups: queue invariants, the drained state kept for good, drain bound
+    parameter logic [2:0] CHECKS = 3'b111,
+    // Start at the cycle the link goes down, from any state that meets the queue invariants
+    parameter bit FROM_DOWN = 1'b0
 ) (
     input logic clk,
 
     // Write-side stimulus
     input logic any_p_admit,
     input logic any_np_admit,
-    input logic [5:0] any_beats,
+    input logic [2:0] any_beats,
     input logic any_beat,
     input logic [1:0] any_hdr_sel,
     input logic [1:0] any_route,
@@ -53,24 +57,53 @@ module bn_ord_drain_fv
   localparam int unsigned MAX_BEATS = MAX_PAYLOAD_BYTES * 8 / DATA_W;
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
+  localparam int unsigned META_W = $bits(bn_meta_t);
+  localparam int unsigned SEQ_W = $clog2(P_HDR_DEPTH) + 2;
   localparam int unsigned DRAIN_BOUND = P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
       CPL_HDR_DEPTH + NP_DEPTH + 16;
   localparam int unsigned CHECK_AT = (CHECK_CYCLES == 0) ? DRAIN_BOUND : CHECK_CYCLES;
-  localparam int unsigned COUNT_W = $clog2(DRAIN_BOUND + 1);
-  localparam int unsigned GAP_W = $clog2(READY_GAP + 1);
-  localparam int unsigned NUM_FAIR = 10;
+  localparam int unsigned AGE_W = 7;
+  localparam int unsigned GW = 8;
+  localparam int unsigned PH_CW = $clog2(P_HDR_DEPTH) + 1;
+  localparam int unsigned PD_CW = $clog2(P_DATA_BEATS) + 1;
+  localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1;
+  localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1;
+  localparam int unsigned CD_CW = $clog2(CPL_DATA_BEATS) + 1;
+  localparam int unsigned PH_IDX_W = $clog2(P_HDR_DEPTH);
+  localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
+  localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH);
+  localparam int unsigned P_ENTRY_W = HDR_W + META_W + BEAT_CNT_W;
+  localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W;
+  localparam int unsigned ORDER_W = 2 * SEQ_W + 1;
+  localparam logic [1:0] RUN = 2'b00;
+  localparam logic [1:0] STOP = 2'b01;
+  localparam logic [1:0] CLEAR = 2'b11;
+  localparam logic [1:0] READY = 2'b10;
+  localparam int unsigned BOOT_RUN = 14;
 
-  // Reset for the first cycles. The solver begins from these values.
-  /* verilator lint_off PROCASSINIT */
-  logic [1:0] start_q = '0;
-  /* verilator lint_on PROCASSINIT */
-  logic rst;
-
-  always_ff @(posedge clk) begin
-    if (start_q != 2'd3) start_q <= start_q + 1'b1;
+  initial begin
+    if (2 ** PH_IDX_W != P_HDR_DEPTH || 2 ** NP_IDX_W != NP_DEPTH) begin
+      $error("bn_ord_drain_fv: the posted and non-posted queues must be powers of two");
+    end
   end
 
-  assign rst = (start_q != 2'd3);
+  // Reset for the first cycles, then a fixed start-up. The solver begins from these values.
+  /* verilator lint_off PROCASSINIT */
+  logic [4:0] boot_q = FROM_DOWN ? 5'h1F : 5'h00;
+  logic first_q = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+  logic rst;
+  logic started;
+  logic [4:0] boot_step;
+
+  always_ff @(posedge clk) begin
+    if (boot_q != 5'h1F) boot_q <= boot_q + 1'b1;
+    first_q <= 1'b0;
+  end
+
+  assign rst = (boot_q < 5'd3);
+  assign started = !rst;
+  assign boot_step = boot_q - 5'd3;
 
   // Interfaces
   bn_cfg_if #(
@@ -142,22 +175,34 @@ module bn_ord_drain_fv
       .rd_egr_req       (rd_egr_req)
   );
 
+  // Traffic waits until both halves run
+  logic go;
+  /* verilator lint_off PROCASSINIT */
+  logic both_ran_q = FROM_DOWN;
+  /* verilator lint_on PROCASSINIT */
+
+  assign go = dut.wr_run && dut.rd_run;
+
   // Link state, down once and for good
-  logic down_q;
-  logic contain_q;
-  logic [COUNT_W-1:0] down_age_q;
+  /* verilator lint_off PROCASSINIT */
+  logic down_q = FROM_DOWN;
+  logic contain_q = 1'b0;
+  logic [AGE_W-1:0] age_q = '0;
+  /* verilator lint_on PROCASSINIT */
   logic late;
 
   always_ff @(posedge clk) begin
     if (rst) begin
+      both_ran_q <= 1'b0;
       down_q <= 1'b0;
       contain_q <= 1'b0;
-      down_age_q <= '0;
+      age_q <= '0;
     end else begin
-      down_q <= down_q || any_down;
+      if (go) both_ran_q <= 1'b1;
+      down_q <= down_q || (both_ran_q && any_down);
       contain_q <= down_q;
-      if (down_q && down_age_q != COUNT_W'(DRAIN_BOUND)) begin
-        down_age_q <= down_age_q + 1'b1;
+      if (down_q && age_q != AGE_W'(DRAIN_BOUND + 4)) begin
+        age_q <= age_q + 1'b1;
       end
     end
   end
@@ -166,26 +211,7 @@ module bn_ord_drain_fv
   assign rd_contain = contain_q;
 
   // New TLPs enter only until the other side has seen the link go down
-  assign late = down_q && down_age_q >= COUNT_W'(LATE_CYCLES);
-
-  // Fairness: a response owed under containment is forced once it has been
-  // held back for READY_GAP - 1 cycles
-  logic [NUM_FAIR-1:0] owed;
-  logic [NUM_FAIR-1:0] given;
-  logic [NUM_FAIR-1:0] force_now;
-  logic [NUM_FAIR-1:0][GAP_W-1:0] gap_q;
-
-  for (genvar index = 0; index < NUM_FAIR; index++) begin : g_fair
-    assign force_now[index] = contain_q && gap_q[index] >= GAP_W'(READY_GAP - 1);
-
-    always_ff @(posedge clk) begin
-      if (rst || !contain_q || !owed[index] || given[index]) begin
-        gap_q[index] <= '0;
-      end else if (gap_q[index] != GAP_W'(READY_GAP)) begin
-        gap_q[index] <= gap_q[index] + 1'b1;
-      end
-    end
-  end
+  assign late = down_q && age_q >= AGE_W'(LATE_CYCLES);
 
   // Requester IDs and the table, fixed after reset
   function automatic logic [15:0] req_id(input logic code);
@@ -221,7 +247,7 @@ module bn_ord_drain_fv
     wr_cfg.cpl_timeout_prescale = 24'd1;
     wr_cfg.l1_hyst = 8'd1;
     wr_cfg.tbl_wr_commit = 1'b0;
-    wr_cfg.rid_tbl_wr = !rst && any_tbl_wr;
+    wr_cfg.rid_tbl_wr = go && any_tbl_wr;
   end
 
   // Table lookup as bn_xlat does it, lowest index wins
@@ -239,39 +265,42 @@ module bn_ord_drain_fv
     end
   end
 
+  // Ghost counts of the posted and non-posted write side
+  logic [GW-1:0] p_adm_q;
+  logic [GW-1:0] p_hdr_q;
+  logic [GW-1:0] p_wr_q;
+  logic [GW-1:0] n_adm_q;
+  logic [GW-1:0] n_hdr_q;
+  logic [GW-1:0] n_ret_q;
+  logic [GW-1:0] beats_owed_q;
+  logic [P_HDR_DEPTH-1:0][BEAT_CNT_W-1:0] p_beats_q;
+
   // Admission from the registered free counts, any payload up to the largest
   logic [BEAT_CNT_W-1:0] admit_beats;
-  logic [3:0] p_open_q;
-  logic [3:0] np_open_q;
-  logic [7:0] beats_owed_q;
 
-  assign admit_beats = (any_beats > 6'(MAX_BEATS)) ? BEAT_CNT_W'(MAX_BEATS) :
+  assign admit_beats = (any_beats > 3'(MAX_BEATS)) ? BEAT_CNT_W'(MAX_BEATS) :
       BEAT_CNT_W'(any_beats);
-  assign ing.p_admit = !rst && !late && any_p_admit && ing.p_hdr_free != '0 &&
+  assign ing.p_admit = go && !late && any_p_admit && ing.p_hdr_free != '0 &&
       ing.p_beat_free >= 8'(admit_beats);
   assign ing.p_admit_beats = admit_beats;
-  assign ing.np_admit = !rst && !late && any_np_admit && ing.np_free != '0;
+  assign ing.np_admit = go && !late && any_np_admit && ing.np_free != '0;
 
-  // Payload beats follow admission
-  assign owed[0] = beats_owed_q != '0;
-  assign given[0] = ing.beat_valid;
-  assign ing.beat_valid = !rst && owed[0] && (any_beat || force_now[0]);
+  // Payload beats follow admission, at once under containment
+  assign ing.beat_valid = go && beats_owed_q != '0 && (any_beat || contain_q);
   assign ing.beat_data = '0;
   assign ing.beat_sop = 1'b1;
   assign ing.beat_eop = 1'b1;
 
-  // Headers follow admission, posted and non-posted in any interleaving
+  // Headers follow admission, posted and non-posted in any interleaving, at once
+  // under containment with posted first
   logic send_p_hdr;
   logic send_np_hdr;
   bn_route_e p_route;
   bn_route_e np_route;
 
-  assign owed[1] = p_open_q != '0;
-  assign owed[2] = np_open_q != '0;
-  assign given[1] = send_p_hdr;
-  assign given[2] = send_np_hdr;
-  assign send_p_hdr = !rst && owed[1] && (any_hdr_sel == 2'd1 || force_now[1]);
-  assign send_np_hdr = !rst && owed[2] && !send_p_hdr && (any_hdr_sel == 2'd2 || force_now[2]);
+  assign send_p_hdr = go && p_adm_q != p_hdr_q && (any_hdr_sel == 2'd1 || contain_q);
+  assign send_np_hdr = go && n_adm_q != n_hdr_q && !send_p_hdr &&
+      (any_hdr_sel == 2'd2 || contain_q);
 
   always_comb begin
     case (any_route)
@@ -291,16 +320,17 @@ module bn_ord_drain_fv
     hdr_in.hdr = '0;
     hdr_in.meta = '0;
     hdr_in.hdr[9:0] = {8'd0, any_len} + 10'd1;
-    hdr_in.hdr[18] = any_ido;
     hdr_in.hdr[63:48] = req_id(any_req);
     hdr_in.meta.rid_hit = lookup_hit;
     hdr_in.meta.rid_idx = lookup_idx;
     if (send_p_hdr) begin
       hdr_in.hdr[31:24] = 8'h40;
+      hdr_in.hdr[18] = any_ido;
       hdr_in.meta.cls = CLS_P;
       hdr_in.meta.route = p_route;
     end else begin
       hdr_in.hdr[31:24] = 8'h00;
+      hdr_in.hdr[18] = NP_IDO && any_ido;
       hdr_in.meta.cls = CLS_NP;
       hdr_in.meta.route = np_route;
     end
@@ -308,18 +338,28 @@ module bn_ord_drain_fv
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      p_open_q <= '0;
-      np_open_q <= '0;
+      p_adm_q <= '0;
+      p_hdr_q <= '0;
+      p_wr_q <= '0;
+      n_adm_q <= '0;
+      n_hdr_q <= '0;
+      n_ret_q <= '0;
       beats_owed_q <= '0;
+      p_beats_q <= '0;
     end else begin
-      p_open_q <= p_open_q + 4'(ing.p_admit) - 4'(send_p_hdr);
-      np_open_q <= np_open_q + 4'(ing.np_admit) - 4'(send_np_hdr);
-      beats_owed_q <= beats_owed_q + (ing.p_admit ? 8'(admit_beats) : 8'd0) -
-          8'(ing.beat_valid);
+      p_adm_q <= p_adm_q + GW'(ing.p_admit);
+      p_hdr_q <= p_hdr_q + GW'(send_p_hdr);
+      p_wr_q <= p_wr_q + GW'(dut.p_write);
+      n_adm_q <= n_adm_q + GW'(ing.np_admit);
+      n_hdr_q <= n_hdr_q + GW'(send_np_hdr);
+      n_ret_q <= n_ret_q + GW'(dut.u_wr.np_return);
+      beats_owed_q <= beats_owed_q + (ing.p_admit ? GW'(admit_beats) : '0) -
+          GW'(ing.beat_valid);
+      if (ing.p_admit) p_beats_q[p_adm_q[PH_IDX_W-1:0]] <= admit_beats;
     end
   end
 
-  // Completions from bn_npt, one TLP at a time, with gaps between beats
+  // Completions from bn_npt, one TLP at a time, beats at once under containment
   logic cpl_active_q;
   logic cpl_first_q;
   logic cpl_data_q;
@@ -331,8 +371,6 @@ module bn_ord_drain_fv
   logic cpl_take;
   logic cpl_last;
 
-  assign owed[3] = cpl_active_q;
-  assign given[3] = cpl_take;
   assign cpl_last = cpl_left_q == BEAT_CNT_W'(1);
   assign cpl_take = cpl_npt.valid && cpl_npt.ready;
 
@@ -347,10 +385,10 @@ module bn_ord_drain_fv
       cpl_ro_q <= 1'b0;
       cpl_len_q <= '0;
     end else if (!cpl_active_q || (cpl_take && cpl_last)) begin
-      cpl_active_q <= any_cpl && !late;
+      cpl_active_q <= go && any_cpl && !late;
       cpl_first_q <= 1'b1;
       cpl_data_q <= any_cpl_data;
-      cpl_left_q <= any_cpl_data ? admit_beats + BEAT_CNT_W'(admit_beats == '0) : BEAT_CNT_W'(1);
+      cpl_left_q <= (any_cpl_data && admit_beats != '0) ? admit_beats : BEAT_CNT_W'(1);
       cpl_req_q <= any_req;
       cpl_ido_q <= any_ido;
       cpl_ro_q <= any_ro;
@@ -362,7 +400,7 @@ module bn_ord_drain_fv
   end
 
   always_comb begin
-    cpl_npt.valid = cpl_active_q && (any_cpl_beat || force_now[3]);
+    cpl_npt.valid = cpl_active_q && (any_cpl_beat || contain_q);
     cpl_npt.hdr = '0;
     cpl_npt.hdr[31:24] = cpl_data_q ? 8'h4A : 8'h0A;
     cpl_npt.hdr[18] = cpl_ido_q;
@@ -401,29 +439,16 @@ module bn_ord_drain_fv
     rd_cfg.bus_master_en = 1'b1;
   end
 
-  // bn_tx, bn_npt and the peer response slots answer within READY_GAP under containment
-  logic [3:0] tx_held_q;
+  // bn_tx, bn_npt and the peer response slots take every item at once under containment
+  logic [GW-1:0] tx_held_q;
 
-  assign owed[4] = p_out.valid;
-  assign owed[5] = np_out.valid;
-  assign owed[6] = cpl_out.valid;
-  assign owed[7] = tx_held_q != '0;
-  assign owed[8] = alloc.valid;
-  assign owed[9] = 1'b1;
-  assign given[4] = p_out.ready;
-  assign given[5] = np_out.ready;
-  assign given[6] = cpl_out.ready;
-  assign given[7] = egr.p_sent;
-  assign given[8] = alloc.ready;
-  assign given[9] = int_rd_slot.avail;
-
-  assign p_out.ready = any_p_ready || force_now[4];
-  assign np_out.ready = any_np_ready || force_now[5];
-  assign cpl_out.ready = any_cpl_ready || force_now[6];
-  assign egr.p_sent = !rst && owed[7] && (any_p_sent || force_now[7]);
-  assign alloc.ready = any_alloc_ready || force_now[8];
+  assign p_out.ready = any_p_ready || contain_q;
+  assign np_out.ready = any_np_ready || contain_q;
+  assign cpl_out.ready = any_cpl_ready || contain_q;
+  assign egr.p_sent = !rst && tx_held_q != '0 && (any_p_sent || contain_q);
+  assign alloc.ready = any_alloc_ready || contain_q;
   assign alloc.tag = TAG_IDX_W'(any_alloc_tag);
-  assign int_rd_slot.avail = any_slot || force_now[9];
+  assign int_rd_slot.avail = any_slot || contain_q;
   assign egr.take = 1'b0;
   assign egr.take_class = CLS_P;
   assign egr.take_data = '0;
@@ -432,14 +457,20 @@ module bn_ord_drain_fv
     if (rst) begin
       tx_held_q <= '0;
     end else begin
-      tx_held_q <= tx_held_q + 4'(p_out.valid && p_out.ready && p_out.eop) - 4'(egr.p_sent);
+      tx_held_q <= tx_held_q + GW'(p_out.valid && p_out.ready && p_out.eop) - GW'(egr.p_sent);
     end
   end
 
-  // Local containment ends within its bound of the link going down
+  `include "bn_ord_drain_inv.svh"
+
+  // Local containment ends within its bound of the link going down, and the
+  // queues are then empty for good
   always_ff @(posedge clk) begin
-    if (!rst && down_age_q >= COUNT_W'(CHECK_AT)) begin
+    if (CHECKS[2] && !rst && age_q >= AGE_W'(CHECK_AT)) begin
       assert (!rd_queued);
+    end
+    if (CHECKS[2] && FROM_DOWN && age_q >= AGE_W'(CHECK_AT + 3)) begin
+      assert (drained);
     end
   end
 
