@@ -222,7 +222,9 @@ bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
-bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_ord_drain queues        prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants, and the empty state kept for good once no TLP may enter
+bn_ord_drain bound         bmc    abc bmc3         66       From the cycle the link goes down and any state that meets the invariants: rd_queued low from cycle 62 on, empty by cycle 65
+bn_ord_drain short         bmc    abc bmc3         40       Expected to fail: from the same states, the queues still busy 36 cycles after the link goes down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============= ====== ================ ======== ======================================================================
@@ -273,50 +275,79 @@ on the READY it held from before that reset.
 Link-down drain bounds
 ----------------------
 
-The two bounds of link-down containment have harnesses of their own. Neither
-bound is proved. PDR ran 40 minutes on each without closing (bn_ord_drain
-local, and bn_npt_drain deliver at a 4-beat buffer and NP_DEPTH 2), so those
-two tasks are not in ``make formal``. A bounded check cannot reach them within
-the time limit, because each bound adds a constant (16 and 32 cycles) to its
-queue terms, so the first step at which it can fail lies beyond depth 60 at
-every size where it applies. The bounds are checked in simulation by
-a_drain_bound of bn_ord and a_delivery_bound of bn_npt, which every top-level
-build carries. The formal runs check what the bounds rest on.
-
-The bn_ord_drain harness runs one clock with the smallest queues the
+The local containment bound of bn_ord is proved at the smallest queues the
 specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
-CPL_HDR_DEPTH 6, CPL_DATA_BEATS 12), where the local bound is 62 cycles. No
-property reads the data, so the full bus width costs nothing and gives the
-fewest beats per TLP. The link goes down once and stays down, and containment
-follows it by one register. Posted, non-posted and completion TLPs still
-enter for 4 cycles after the link goes down, and none after that. Under
-containment bn_tx, bn_npt and the peer response slots take every item in the
-cycle it is offered, which the refuse run proves for bn_npt. The property is
-that rd_queued is low from the bound on. The long run must find a
-counterexample to the same property at 36 cycles, so it shows a drain of 37
-cycles. Its counterexample lands on frame 53 of 54, so a later start-up would
-turn it into an error of the run.
+CPL_HDR_DEPTH 6, CPL_DATA_BEATS 12), where it is 62 cycles. The delivery
+bound of bn_npt is not proved.
+
+The bn_ord_drain harness runs one clock. The link goes down once, at any
+cycle after both halves of the crossing first run, and stays down, and
+containment follows it by one register. Posted, non-posted and completion
+TLPs still enter for 4 cycles after the link goes down, with payloads of 0
+to 8 beats, and none after that. Under containment the owed headers and
+payload beats arrive at once, and bn_tx, bn_npt and the peer response slots
+take every item in the cycle it is offered, which the refuse run proves for
+bn_npt. Completions may carry relaxed and ID-based ordering. Reads carry
+neither, so the ID-based ordering table of bn_ord is not part of this proof.
+
+The proof is split in two runs, because no bounded run from reset reaches
+the bound. The queues run proves by induction of length 1 that a set of
+invariants holds in every reachable state. Every count of bn_ord is matched
+against a wider ghost count, and the ghost counts are ordered along each
+queue, through the crossing and back through the released counts. The
+harness walks each header queue to add up real posted writes and payload
+beats, pins the start-up handshake by its cycle count, and keeps the
+ordering snapshot of every queued read between the sent and the written
+posted counts. The same run proves that the empty state (nothing admitted,
+queued, in flight or owed, and the busy synchronizer clear) is kept for good
+once no new TLP may enter, and that rd_queued is low in it. The bound run
+starts at the cycle the link goes down, from any state that meets the
+invariants, and checks to depth 66 that rd_queued is low from cycle 62 on
+and that the empty state is reached by cycle 65. Together the two runs
+cover every cycle after the link goes down. The short run starts from the
+same states and must find the queues still busy 36 cycles after the link
+goes down, which shows that the assumed start states include long drains
+and do not contradict each other.
+
+The bound is proved at this size only. The default size at 512 bits adds 4
+posted header slots, 2 completion header slots and 4 completion data beats,
+and 10 cycles to the bound (72). The posted data beats and NP_DEPTH stay the
+same. Under containment a completion header or data beat leaves its queue in
+one cycle, and so does a posted header, except that a forwarded write waits
+up to 2 more cycles for an internal write ahead of it to be reported sent.
+The publish, synchronizer, fetch and release latencies that the constant
+covers do not depend on the depths. The deeper queues therefore add drain
+time of the same order as the terms they add to the bound. That is an
+argument, not a proof, and at the default size the bound is checked in
+simulation only, by a_drain_bound of bn_ord, which every top-level build
+carries.
 
 Below the smallest legal queues the bound does not hold. With 2 header slots
 in every queue and 8 data beats in P and Cpl, where the formula gives 38
 cycles, a bounded check finds the queues still busy 38 cycles after the link
 went down. The minimum depths of the parameter table are therefore part of
-the bound, and no smaller proof size is used.
+the bound.
 
 The bn_npt_drain harness has 4 tags, a 128-byte buffer (8 beats at 128 bits)
 and NP_DEPTH 8. The link goes down once, and no completion arrives after it.
 Completions carry one beat. Under containment every read that bn_ord offers
 is refused, at most NP_DEPTH in all and with any gaps between them. The
 delivery count is the number of cycles in which bn_npt's output is ready and
-bn_npt still holds an owed completion, with its bound of 52 at this size. The
-refuse run proves that the refusal queue takes every refused read at once,
-because it holds NP_DEPTH entries, so local containment never waits on the
-requester side. The cover run reaches 24 counted cycles. bn_ord's completion
-queue and the transmit port between bn_npt and the requester are not in this
-harness, and the down_drain test times the whole delivery.
+bn_npt still holds an owed completion, with its bound of 52 at this size.
+The refuse run proves that the refusal queue takes every refused read at
+once, because it holds NP_DEPTH entries, so local containment never waits
+on the requester side. The cover run reaches 24 counted cycles. The
+delivery bound itself is checked in simulation only, by a_delivery_bound
+of bn_npt and the down_drain test, which also times bn_ord's completion
+queue and the transmit port toward the requester. The method used for
+bn_ord does not carry over, because counted cycles may be separated by any
+number of cycles without ready, so no bounded run from the start of
+containment covers the bound. It needs a measure of the owed work that
+falls in every counted cycle, which has not been written.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
-simulation, including the free-list invariants and the handshake bound.
+simulation, including the free-list invariants, the handshake bound and
+both drain bounds (a_drain_bound of bn_ord, a_delivery_bound of bn_npt).
 
 Murphi models
 =============

@@ -28,7 +28,7 @@ module bn_ord_drain_fv
     // Write-side stimulus
     input logic any_p_admit,
     input logic any_np_admit,
-    input logic [2:0] any_beats,
+    input logic [3:0] any_beats,
     input logic any_beat,
     input logic [1:0] any_hdr_sel,
     input logic [1:0] any_route,
@@ -278,7 +278,7 @@ module bn_ord_drain_fv
   // Admission from the registered free counts, any payload up to the largest
   logic [BEAT_CNT_W-1:0] admit_beats;
 
-  assign admit_beats = (any_beats > 3'(MAX_BEATS)) ? BEAT_CNT_W'(MAX_BEATS) :
+  assign admit_beats = (any_beats > 4'(MAX_BEATS)) ? BEAT_CNT_W'(MAX_BEATS) :
       BEAT_CNT_W'(any_beats);
   assign ing.p_admit = go && !late && any_p_admit && ing.p_hdr_free != '0 &&
       ing.p_beat_free >= 8'(admit_beats);

@@ -504,7 +504,7 @@ always_comb begin
 end
 
 // Completion queue walk: beats of every entry from the head on
-logic [5:0] c_beats_left;
+logic [6:0] c_beats_left;
 
 always_comb begin
   logic [CPL_ENTRY_W-1:0] entry;
@@ -512,14 +512,14 @@ always_comb begin
   for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
     if (GW'(index) < c_we_q - c_fetch_q) begin
       entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
-      c_beats_left = c_beats_left + 6'(entry[HDR_W+META_W+:BEAT_CNT_W]);
+      c_beats_left = c_beats_left + 7'(entry[HDR_W+META_W+:BEAT_CNT_W]);
     end
   end
   if (dut.u_rd_cpl.head_valid_q) begin
-    c_beats_left = c_beats_left + 6'(dut.u_rd_cpl.head_beats) - 6'(dut.u_rd_cpl.beat_num_q);
+    c_beats_left = c_beats_left + 7'(dut.u_rd_cpl.head_beats) - 7'(dut.u_rd_cpl.beat_num_q);
   end
   if (dut.u_wr_cpl.owner_q != 2'd0) begin
-    c_beats_left = c_beats_left + 6'(dut.u_wr_cpl.beats_q);
+    c_beats_left = c_beats_left + 7'(dut.u_wr_cpl.beats_q);
   end
 end
 
@@ -591,7 +591,7 @@ always_comb begin
     `BN_FV_INV(c_bin_q - c_bfreed_q <= c_bin_q - c_bseen_q[0]);
     `BN_FV_INV(c_bin_q - c_bseen_q[0] <= c_bin_q - c_bseen_q[1]);
     `BN_FV_INV(c_bin_q - c_bseen_q[1] <= c_bin_q - c_bseen_q[2]);
-    `BN_FV_INV(6'(CD_CW'(c_bin_q - c_bfreed_q)) == c_beats_left);
+    `BN_FV_INV(7'(CD_CW'(c_bin_q - c_bfreed_q)) == c_beats_left);
     `BN_FV_INV(dut.u_wr_cpl.beat_rel_q == c_bseen_q[2]);
     `BN_FV_INV(dut.u_wr_cpl.beat_used_q == c_bin_q - c_bseen_q[2]);
   end
