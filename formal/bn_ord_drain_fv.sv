@@ -21,7 +21,9 @@ module bn_ord_drain_fv
     // Property groups: queue invariants, the drained state kept for good, drain bound
     parameter logic [2:0] CHECKS = 3'b111,
     // Start at the cycle the link goes down, from any state that meets the queue invariants
-    parameter bit FROM_DOWN = 1'b0
+    parameter bit FROM_DOWN = 1'b0,
+    // Lanes whose drain the bound checks from there: posted and non-posted, completion
+    parameter logic [1:0] LANES = 2'b11
 ) (
     input logic clk,
 
@@ -466,11 +468,27 @@ module bn_ord_drain_fv
   // Local containment ends within its bound of the link going down, and the
   // queues are then empty for good
   always_ff @(posedge clk) begin
-    if (CHECKS[2] && !rst && age_q >= AGE_W'(CHECK_AT)) begin
+    if (CHECKS[2] && !rst && age_q >= AGE_W'(CHECK_AT) && LANES == 2'b11) begin
       assert (!rd_queued);
     end
-    if (CHECKS[2] && FROM_DOWN && age_q >= AGE_W'(CHECK_AT + 3)) begin
+    if (CHECKS[2] && FROM_DOWN && age_q >= AGE_W'(CHECK_AT + 3) && LANES == 2'b11) begin
       assert (drained);
+    end
+  end
+
+  // The same for one lane. The write half's busy bit reaches rd_queued through a
+  // register and two synchronizer stages, so each lane's part of it must clear
+  // three cycles ahead of the bound.
+  always_ff @(posedge clk) begin
+    if (CHECKS[2] && FROM_DOWN && LANES == 2'b01) begin
+      if (age_q >= AGE_W'(CHECK_AT - 3)) assert (!dut.wr_pnp_busy);
+      if (age_q >= AGE_W'(CHECK_AT)) assert (!dut.p_busy && !dut.np_busy);
+      if (age_q >= AGE_W'(CHECK_AT + 3)) assert (drained_pn);
+    end
+    if (CHECKS[2] && FROM_DOWN && LANES == 2'b10) begin
+      if (age_q >= AGE_W'(CHECK_AT - 3)) assert (!dut.wr_cpl_busy);
+      if (age_q >= AGE_W'(CHECK_AT)) assert (!dut.cpl_busy);
+      if (age_q >= AGE_W'(CHECK_AT + 3)) assert (drained_cpl);
     end
   end
 

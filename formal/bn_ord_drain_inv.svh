@@ -621,10 +621,12 @@ end
 // Nothing queued, in flight or owed in either half. Once containment has stopped
 // new traffic this state is kept for good.
 logic drained;
+logic drained_pn;
+logic drained_cpl;
 logic drained_q;
 
 always_comb begin
-  drained = p_adm_q == p_rel_seen_q[2] && p_hdr_q == p_adm_q && p_pub_q == p_adm_q &&
+  drained_pn = p_adm_q == p_rel_seen_q[2] && p_hdr_q == p_adm_q && p_pub_q == p_adm_q &&
       p_pub_seen_q[1] == p_adm_q && p_fetch_q == p_adm_q && p_freed_q == p_adm_q &&
       p_rel_count == p_adm_q && p_rel_seen_q[0] == p_adm_q && p_rel_seen_q[1] == p_adm_q &&
       p_pub_seen_q[0] == p_adm_q && beats_owed_q == '0 && !dut.u_rd_p.head_valid_q &&
@@ -632,16 +634,21 @@ always_comb begin
       n_adm_q == n_hdr_q && n_take_q == n_pub_q && n_seen_q[0] == n_take_q &&
       n_seen_q[1] == n_take_q && n_seen_q[2] == n_take_q && n_seen_q[3] == n_take_q &&
       n_fetch_q == n_take_q && n_retired_q == n_take_q && n_rs_q[0] == n_take_q &&
-      n_rs_q[1] == n_take_q && n_rs_q[2] == n_take_q && !np_out.valid &&
-      c_we_q == c_pub_q && c_seen_q[0] == c_we_q && c_seen_q[1] == c_we_q &&
+      n_rs_q[1] == n_take_q && n_rs_q[2] == n_take_q && !np_out.valid;
+  drained_cpl = c_we_q == c_pub_q && c_seen_q[0] == c_we_q && c_seen_q[1] == c_we_q &&
       c_seen_q[2] == c_we_q && c_seen_q[3] == c_we_q && c_fetch_q == c_we_q &&
       c_ret_q == c_we_q && c_rs_q[0] == c_we_q && c_rs_q[1] == c_we_q && c_rs_q[2] == c_we_q &&
-      !cpl_out.valid && !cpl_active_q && dut.u_wr_cpl.owner_q == 2'd0 &&
-      !dut.wr_busy_q && dut.u_busy_sync.stage_q[0] == '0 && dut.u_busy_sync.stage_q[1] == '0;
+      !cpl_out.valid && !cpl_active_q && dut.u_wr_cpl.owner_q == 2'd0;
+  drained = drained_pn && drained_cpl && !dut.wr_busy_q && dut.u_busy_sync.stage_q[0] == '0 &&
+      dut.u_busy_sync.stage_q[1] == '0;
 end
+
+// Write-half busy bits of both lanes clear for each of the last three cycles
+logic [2:0] wr_idle_q;
 
 always_ff @(posedge clk) begin
   drained_q <= !rst && late && drained;
+  wr_idle_q <= {wr_idle_q[1:0], !dut.wr_pnp_busy && !dut.wr_cpl_busy};
 end
 
 always_comb begin
@@ -650,5 +657,16 @@ always_comb begin
   end
   if (CHECKS[1] && !FROM_DOWN && started && drained) begin
     assert (!rd_queued);
+  end
+
+  // The lanes together make up rd_queued and the empty state
+  if (CHECKS[1] && !FROM_DOWN && started && boot_step >= 5'd4) begin
+    assert (wr_idle_q[0] == !dut.wr_busy_q);
+    assert (wr_idle_q[1] == !dut.u_busy_sync.stage_q[0]);
+    assert (wr_idle_q[2] == !dut.u_busy_sync.stage_q[1]);
+  end
+  if (CHECKS[1] && !FROM_DOWN && started && both_ran_q && &wr_idle_q) begin
+    assert (rd_queued == (dut.p_busy || dut.np_busy || dut.cpl_busy));
+    assert (drained == (drained_pn && drained_cpl));
   end
 end
