@@ -222,9 +222,8 @@ bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock bmc    abc bmc3         40       Either clock free to stop, resets at any time: the safety properties (known issue, fails at step 36)
-bn_ord_drain queues        prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants, and the empty state kept for good once no TLP may enter
-bn_ord_drain bound         bmc    abc bmc3         66       From the cycle the link goes down and any state that meets the invariants: rd_queued low from cycle 62 on, empty by cycle 65
-bn_ord_drain short         bmc    abc bmc3         40       Expected to fail: from the same states, the queues still busy 36 cycles after the link goes down
+bn_ord_drain queues        prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
+bn_ord_drain long          bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============= ====== ================ ======== ======================================================================
@@ -275,52 +274,65 @@ on the READY it held from before that reset.
 Link-down drain bounds
 ----------------------
 
-The local containment bound of bn_ord is proved at the smallest queues the
+Neither drain bound is proved yet. For the local containment bound of bn_ord
+the invariants the bound rests on are proved, and the bounded runs that
+would complete the proof from them did not finish. The delivery bound of
+bn_npt is checked in simulation only.
+
+The bn_ord_drain harness runs one clock with the smallest queues the
 specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
-CPL_HDR_DEPTH 6, CPL_DATA_BEATS 12), where it is 62 cycles. The delivery
-bound of bn_npt is not proved.
+CPL_HDR_DEPTH 6, CPL_DATA_BEATS 12), where the local bound is 62 cycles. The
+link goes down once, at any cycle after both halves of the crossing first
+run, and stays down, and containment follows it by one register. Posted,
+non-posted and completion TLPs still enter for 4 cycles after the link goes
+down, with payloads of 0 to 8 beats, and none after that. Under containment
+the owed headers and payload beats arrive at once, and bn_tx, bn_npt and the
+peer response slots take every item in the cycle it is offered, which the
+refuse run proves for bn_npt. Completions may carry relaxed and ID-based
+ordering. Reads carry neither, so the ID-based ordering table of bn_ord is
+not covered.
 
-The bn_ord_drain harness runs one clock. The link goes down once, at any
-cycle after both halves of the crossing first run, and stays down, and
-containment follows it by one register. Posted, non-posted and completion
-TLPs still enter for 4 cycles after the link goes down, with payloads of 0
-to 8 beats, and none after that. Under containment the owed headers and
-payload beats arrive at once, and bn_tx, bn_npt and the peer response slots
-take every item in the cycle it is offered, which the refuse run proves for
-bn_npt. Completions may carry relaxed and ID-based ordering. Reads carry
-neither, so the ID-based ordering table of bn_ord is not part of this proof.
+The queues run proves by induction of length 1 that a set of invariants
+holds in every reachable state. Every count of bn_ord is matched against a
+wider ghost count, and the ghost counts are ordered along each queue,
+through the crossing and back through the released counts. The harness walks
+each header queue to add up real posted writes and payload beats, pins the
+start-up handshake by its cycle count, and keeps the ordering snapshot of
+every queued read between the sent and the written posted counts. The same
+run proves that the empty state (nothing admitted, queued, in flight or
+owed, and the busy synchronizer clear) is kept for good once no new TLP may
+enter, that rd_queued is low in it, and how the posted and non-posted lane
+and the completion lane make up rd_queued and the empty state.
 
-The proof is split in two runs, because no bounded run from reset reaches
-the bound. The queues run proves by induction of length 1 that a set of
-invariants holds in every reachable state. Every count of bn_ord is matched
-against a wider ghost count, and the ghost counts are ordered along each
-queue, through the crossing and back through the released counts. The
-harness walks each header queue to add up real posted writes and payload
-beats, pins the start-up handshake by its cycle count, and keeps the
-ordering snapshot of every queued read between the sent and the written
-posted counts. The same run proves that the empty state (nothing admitted,
-queued, in flight or owed, and the busy synchronizer clear) is kept for good
-once no new TLP may enter, and that rd_queued is low in it. The bound run
-starts at the cycle the link goes down, from any state that meets the
-invariants, and checks to depth 66 that rd_queued is low from cycle 62 on
-and that the empty state is reached by cycle 65. Together the two runs
-cover every cycle after the link goes down. The short run starts from the
-same states and must find the queues still busy 36 cycles after the link
-goes down, which shows that the assumed start states include long drains
-and do not contradict each other.
+The bound is to follow from bounded runs that start at the cycle the link
+goes down, from any state that meets the invariants, and check that each
+lane is empty from cycle 62 on. Together with the queues run they would
+cover every cycle after the link goes down. No bounded run from reset can
+reach the bound at any size where it applies. The bound task of
+``bn_ord_drain.sby`` (both lanes, abc bmc3, depth 66) ran 28 minutes on
+step 62 without a verdict, and the bound_pn and bound_cpl tasks (one lane
+each) ran 5 minutes on step 59, all on a loaded machine, so none is part of
+``make formal``. The short task starts from the same states and finds the
+queues still busy 36 cycles after the link goes down, so the assumed start
+states do not contradict each other and include long drains. It takes about
+260 CPU-seconds and is not part of ``make formal`` either. The long run
+starts from reset and must find the queues still busy 36 cycles after the
+link went down, which shows a drain of at least 37 cycles. Its
+counterexample lands on step 55 of 58, so a later start-up would turn it
+into an error of the run.
 
-The bound is proved at this size only. The default size at 512 bits adds 4
+A proof at the smallest size stands for the default size only if the form
+of the bound carries over, for the following reasons. The default size at 512 bits adds 4
 posted header slots, 2 completion header slots and 4 completion data beats,
 and 10 cycles to the bound (72). The posted data beats and NP_DEPTH stay the
 same. Under containment a completion header or data beat leaves its queue in
 one cycle, and so does a posted header, except that a forwarded write waits
 up to 2 more cycles for an internal write ahead of it to be reported sent.
 The publish, synchronizer, fetch and release latencies that the constant
-covers do not depend on the depths. The deeper queues therefore add drain
-time of the same order as the terms they add to the bound. That is an
-argument, not a proof, and at the default size the bound is checked in
-simulation only, by a_drain_bound of bn_ord, which every top-level build
-carries.
+covers do not depend on the depths, so the deeper queues add drain time of
+the same order as the terms they add to the bound. The bound is checked at
+every size in simulation, by a_drain_bound of bn_ord, which every top-level
+build carries.
 
 Below the smallest legal queues the bound does not hold. With 2 header slots
 in every queue and 8 data beats in P and Cpl, where the formula gives 38

@@ -10,7 +10,7 @@ bound_cpl
 queues: mode prove
 queues: depth 1
 long: mode bmc
-long: depth 54
+long: depth 58
 long: expect fail
 long: vcd off
 bound: mode bmc

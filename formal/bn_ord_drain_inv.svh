@@ -660,9 +660,13 @@ always_comb begin
   end
 
   // The lanes together make up rd_queued and the empty state
-  if (CHECKS[1] && !FROM_DOWN && started && boot_step >= 5'd4) begin
+  if (CHECKS[1] && !FROM_DOWN && boot_q >= 5'd2) begin
     assert (wr_idle_q[0] == !dut.wr_busy_q);
+  end
+  if (CHECKS[1] && !FROM_DOWN && boot_q >= 5'd3) begin
     assert (wr_idle_q[1] == !dut.u_busy_sync.stage_q[0]);
+  end
+  if (CHECKS[1] && !FROM_DOWN && boot_q >= 5'd4) begin
     assert (wr_idle_q[2] == !dut.u_busy_sync.stage_q[1]);
   end
   if (CHECKS[1] && !FROM_DOWN && started && both_ran_q && &wr_idle_q) begin

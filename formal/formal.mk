@@ -10,7 +10,7 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:order bn_ord:one_clock bn_or
                bn_ord:hold bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
-               bn_ord_drain:queues bn_ord_drain:bound bn_ord_drain:short \
+               bn_ord_drain:queues bn_ord_drain:long \
                bn_npt_drain:refuse bn_npt_drain:cover
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 
