@@ -660,6 +660,10 @@ always_comb begin
   end
 
   // The lanes together make up rd_queued and the empty state
+  if (CHECKS[1] && !FROM_DOWN && rst && boot_q != '0) begin
+    assert (!dut.wr_pnp_busy && !dut.wr_cpl_busy && !dut.wr_busy_q);
+    assert (dut.u_busy_sync.stage_q[0] == '0 && dut.u_busy_sync.stage_q[1] == '0);
+  end
   if (CHECKS[1] && !FROM_DOWN && boot_q >= 5'd2) begin
     assert (wr_idle_q[0] == !dut.wr_busy_q);
   end
