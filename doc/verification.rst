@@ -312,7 +312,9 @@ reach the bound at any size where it applies. The bound task of
 ``bn_ord_drain.sby`` (both lanes, abc bmc3, depth 66) ran 28 minutes on
 step 62 without a verdict, and the bound_pn and bound_cpl tasks (one lane
 each) ran 5 minutes on step 59, all on a loaded machine, so none is part of
-``make formal``. The short task starts from the same states and finds the
+``make formal``. A measure of the work left in each lane that falls in every
+cycle of containment, proved by induction with the invariants, would replace
+these runs. The short task starts from the same states and finds the
 queues still busy 36 cycles after the link goes down, so the assumed start
 states do not contradict each other and include long drains. It takes about
 260 CPU-seconds and is not part of ``make formal`` either. The long run
@@ -321,18 +323,17 @@ link went down, which shows a drain of at least 37 cycles. Its
 counterexample lands on step 55 of 58, so a later start-up would turn it
 into an error of the run.
 
-A proof at the smallest size stands for the default size only if the form
-of the bound carries over, for the following reasons. The default size at 512 bits adds 4
-posted header slots, 2 completion header slots and 4 completion data beats,
-and 10 cycles to the bound (72). The posted data beats and NP_DEPTH stay the
-same. Under containment a completion header or data beat leaves its queue in
-one cycle, and so does a posted header, except that a forwarded write waits
-up to 2 more cycles for an internal write ahead of it to be reported sent.
-The publish, synchronizer, fetch and release latencies that the constant
-covers do not depend on the depths, so the deeper queues add drain time of
-the same order as the terms they add to the bound. The bound is checked at
-every size in simulation, by a_drain_bound of bn_ord, which every top-level
-build carries.
+The form of the bound is expected to carry over from the smallest size to
+the default size. The default size at 512 bits adds 4 posted header slots,
+2 completion header slots and 4 completion data beats, and 10 cycles to the
+bound (72). The posted data beats and NP_DEPTH stay the same. Under
+containment a completion header or data beat leaves its queue in one cycle,
+and so does a posted header, except that a forwarded write waits up to 2
+more cycles for an internal write ahead of it to be reported sent. The
+publish, synchronizer, fetch and release latencies that the constant covers
+do not depend on the depths, so the deeper queues add drain time of the
+same order as the terms they add to the bound. Every top-level build checks
+the bound in simulation with a_drain_bound of bn_ord.
 
 Below the smallest legal queues the bound does not hold. With 2 header slots
 in every queue and 8 data beats in P and Cpl, where the formula gives 38
