@@ -274,10 +274,10 @@ on the READY it held from before that reset.
 Link-down drain bounds
 ----------------------
 
-Neither drain bound is proved yet. For the local containment bound of bn_ord
-the invariants the bound rests on are proved, and the bounded runs that
-would complete the proof from them did not finish. The delivery bound of
-bn_npt is checked in simulation only.
+Neither drain bound is fully proved yet. For the local containment bound of
+bn_ord the invariants it rests on are proved, and so is the completion
+lane's part of it, but the bounded run of the posted and non-posted lane
+did not finish. The delivery bound of bn_npt is checked in simulation only.
 
 The bn_ord_drain harness runs one clock with the smallest queues the
 specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
@@ -308,15 +308,19 @@ The bound is to follow from bounded runs that start at the cycle the link
 goes down, from any state that meets the invariants, and check that each
 lane is empty from cycle 62 on. Together with the queues run they would
 cover every cycle after the link goes down. No bounded run from reset can
-reach the bound at any size where it applies. The bound task of
-``bn_ord_drain.sby`` (both lanes, abc bmc3, depth 66) ran 28 minutes on
-step 62 without a verdict, and the bound_pn and bound_cpl tasks (one lane
-each) ran 5 minutes on step 59, all on a loaded machine, so none is part of
-``make formal``. A measure of the work left in each lane that falls in every
-cycle of containment, proved by induction with the invariants, would replace
-these runs. The short task starts from the same states and finds the
-queues still busy 36 cycles after the link goes down, so the assumed start
-states do not contradict each other and include long drains. It takes about
+reach the bound at any size where it applies. The bound_cpl task of
+``bn_ord_drain.sby`` (abc bmc3, depth 66) passes: from every such state the
+completion lane's write-half busy bit is clear from cycle 59, its read half
+is idle from cycle 62, and the lane is empty from cycle 65. It took 1,028
+CPU-seconds (21 minutes on a loaded machine), so it is not part of ``make
+formal``. The bound_pn task, the same for the posted and non-posted lane,
+ran 50 minutes on step 59 without a verdict, and the bound task (both lanes
+at once) ran 28 minutes on step 62 without one. A measure of the work left
+in each lane that falls in every cycle of containment, proved by induction
+with the invariants, would replace these runs. The short task starts from
+the same states and finds the queues still busy 36 cycles after the link
+goes down, so the assumed start states do not contradict each other and
+include long drains. It takes about
 260 CPU-seconds and is not part of ``make formal`` either. The long run
 starts from reset and must find the queues still busy 36 cycles after the
 link went down, which shows a drain of at least 37 cycles. Its
