@@ -11,7 +11,8 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
-               bn_ord_drain:long bn_npt_drain:refuse bn_npt_drain:cover
+               bn_ord_drain:queues bn_ord_drain:long \
+               bn_npt_drain:refuse bn_npt_drain:cover
 # Deep two-clock runs, outside CI because each takes hours of one core
 FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover
 FORMAL_DEEP_TIMEOUT ?= 28800
