@@ -48,15 +48,15 @@ two_clock: abc bmc3
 stopped_clock: abc pdr
 
 [script]
-cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-cover_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-single: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-recover_wr: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-recover_rd: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=2 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
-stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv
+cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+cover_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+single: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+one_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+single_two: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G SINGLE=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+recover_wr: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+recover_rd: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=2 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
 prep -top bn_ord_hold_fv
 # Step the harness's sampling register on every solver step
 formalff -clk2ff w:step_clk %co1 c:* %i
@@ -67,3 +67,4 @@ bn_fv_clocks.svh
 rtl/bn_ord_hold.sv ../rtl/bn_ord_hold.sv
 rtl/bn_sync.sv ../rtl/bn_sync.sv
 rtl/bn_rst_sync.sv ../rtl/bn_rst_sync.sv
+rtl/bn_rst_catch.sv ../rtl/bn_rst_catch.sv

@@ -99,22 +99,18 @@ module bn_ord_hold_fv #(
   logic wr_rst_in_rd;
   logic rd_rst_in_wr;
 
-  bn_sync #(
-      .RESET_VALUE(1'b1)
-  ) u_sync_rd_rst (
-      .clk (wr_clk),
-      .rst (wr_rst),
-      .din (rd_rst),
-      .dout(rd_rst_in_wr)
+  bn_rst_catch u_catch_rd_rst (
+      .clk          (wr_clk),
+      .rst          (wr_rst),
+      .peer_rst     (rd_rst),
+      .peer_rst_seen(rd_rst_in_wr)
   );
 
-  bn_sync #(
-      .RESET_VALUE(1'b1)
-  ) u_sync_wr_rst (
-      .clk (rd_clk),
-      .rst (rd_rst),
-      .din (wr_rst),
-      .dout(wr_rst_in_rd)
+  bn_rst_catch u_catch_wr_rst (
+      .clk          (rd_clk),
+      .rst          (rd_rst),
+      .peer_rst     (wr_rst),
+      .peer_rst_seen(wr_rst_in_rd)
   );
 
   // The two halves as bn_ord connects them. The read half's TLP boundary is

@@ -12,6 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bn_top.sv" -match "*_en'*"
 // The end-of-TLP marker on payload writes is kept for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/bn_ingress_if.sv" -match "*beat_eop*"
 
-// Each crossing half catches the other domain's internal reset in a reset synchronizer, so
+// bn_rst_catch sets a reset synchronizer chain from the other domain's internal reset, so
 // that reset is used asynchronously there and synchronously in its own domain
 lint_off -rule SYNCASYNCNET -file "*/bn_rst_sync.sv"

@@ -52,16 +52,14 @@ module bn_ord_hold #(
       .dout(peer_sync)
   );
 
-  // Catch the peer's reset in a reset synchronizer, which sets at once. A peer
-  // reset that begins and ends while this clock is stopped is then still seen at
-  // the first two edges after the clock returns, while the state synchronizer
-  // holds values from before that reset.
-  bn_rst_sync #(
-      .STAGES(2)
-  ) u_sync_peer_rst (
-      .clk        (clk),
-      .rst_n_async(!peer_rst_async),
-      .rst        (peer_rst_caught)
+  // Catch the peer's reset even when it starts and ends while this clock is
+  // stopped. It then shows for two cycles after the clock returns, while the
+  // state synchronizer still holds values from before that reset.
+  bn_rst_catch u_catch_peer_rst (
+      .clk          (clk),
+      .rst          (rst),
+      .peer_rst     (peer_rst_async),
+      .peer_rst_seen(peer_rst_caught)
   );
 
   assign peer_reset = peer_rst || peer_rst_caught;

@@ -417,23 +417,40 @@ module bn_top
   end
 
   bn_sync #(
-      .WIDTH(5),
-      .RESET_VALUE(5'b00011)
+      .WIDTH(4),
+      .RESET_VALUE(4'b0001)
   ) u_sync_to_a (
       .clk (a_clk),
       .rst (a_rst),
-      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_rst, b_link_down_q}),
-      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_rst_in_a, b_link_down_in_a})
+      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_link_down_q}),
+      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_link_down_in_a})
   );
 
   bn_sync #(
-      .WIDTH(5),
-      .RESET_VALUE(5'b00011)
+      .WIDTH(4),
+      .RESET_VALUE(4'b0001)
   ) u_sync_to_b (
       .clk (b_clk),
       .rst (b_rst),
-      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_rst, a_link_down_q}),
-      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_rst_in_b, a_link_down_in_b})
+      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_link_down_q}),
+      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_link_down_in_b})
+  );
+
+  // Catch each side's reset in the other clock. A reset that starts and ends while
+  // the other clock is stopped still shows there when it returns, so reads of the
+  // reset side's hosts are orphaned.
+  bn_rst_catch u_catch_rst_to_a (
+      .clk          (a_clk),
+      .rst          (a_rst),
+      .peer_rst     (b_rst),
+      .peer_rst_seen(b_rst_in_a)
+  );
+
+  bn_rst_catch u_catch_rst_to_b (
+      .clk          (b_clk),
+      .rst          (b_rst),
+      .peer_rst     (a_rst),
+      .peer_rst_seen(a_rst_in_b)
   );
 
   // Treat a side as down while its link is down or its logic is in reset. The reset and the
