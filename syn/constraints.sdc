@@ -60,33 +60,34 @@ proc bn_crossing_cells {patterns} {
 # Receivers on side A: the peer's state and configuration, the released and sent counts
 # of the A-to-B queues, and the published counts and array reads of the B-to-A queues
 set crossing_a [bn_crossing_cells {
-  u_sync_to_a.* u_sync_cfg_to_a.*
+  u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
-  u_ord_ab.u_hold_wr.u_sync_peer_rst.*
+  u_ord_ab.u_hold_wr.u_catch_peer_rst.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
-  u_ord_ba.u_hold_rd.u_sync_peer_rst.*
+  u_ord_ba.u_hold_rd.u_catch_peer_rst.*
   u_ord_ba.*_array.rdata*
 }]
 
 # Receivers on side B, the mirror image
 set crossing_b [bn_crossing_cells {
-  u_sync_to_b.* u_sync_cfg_to_b.*
+  u_sync_to_b.* u_sync_cfg_to_b.* u_catch_rst_to_b.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
-  u_ord_ba.u_hold_wr.u_sync_peer_rst.*
+  u_ord_ba.u_hold_wr.u_catch_peer_rst.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
-  u_ord_ab.u_hold_rd.u_sync_peer_rst.*
+  u_ord_ab.u_hold_rd.u_catch_peer_rst.*
   u_ord_ab.*_array.rdata*
 }]
 
 # Clock domain crossings
 # The clocks come from separate controllers with no fixed phase. Every path between them
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
-# configuration bit), at the reset synchronizer that catches the other half's reset in a
-# held-reset handshake, or at the read register of a dual-clock array. These paths are held
-# to one period of data path delay, without clock latency. A Gray count then changes at
-# its receiver one bit at a time, and array data have settled before the published count
-# that releases their read has passed the receiver's two synchronizer stages. The lists
-# hold every synchronizer stage, but only the first one has a path from the other clock.
+# configuration bit), at the set chain of a bn_rst_catch, or at the read register of a
+# dual-clock array. The set chain reaches its own bn_sync through its set pins, so the
+# first stage of that bn_sync is a receiver too. These paths are held to one period of data
+# path delay, without clock latency. A Gray count then changes at its receiver one bit at a
+# time, and array data have settled before the published count that releases their read
+# has passed the receiver's two synchronizer stages. The lists hold every synchronizer
+# stage, but only the chain and the first stage after it have a path from the other clock.
 set_max_delay -ignore_clock_latency -from [get_clocks clk_b] -to $crossing_a $clk_period
 set_max_delay -ignore_clock_latency -from [get_clocks clk_a] -to $crossing_b $clk_period
 
