@@ -185,6 +185,8 @@ wrappers:
      - Level synchronizer for status bits and Gray-coded counts
    * - bn_rst_sync
      - Reset synchronizer, asynchronous assertion and synchronous release
+   * - bn_rst_catch
+     - The other domain's reset, caught in a set chain and synchronized
 
 Clock domains
 =============
@@ -224,9 +226,12 @@ reset of one side is seen by the other side as a link down of that side, and
 the halves of the crossings in the other domain enter a held reset at a TLP
 boundary. A held half is released only after it has seen the other half pass
 through its reset states (bn_ord_hold), so a domain whose clock has not run
-keeps the other domain's halves held. Each half also catches the other
-half's internal reset in a bn_rst_sync of its own, which asserts at once, so a
-reset that starts and ends while the half's clock is stopped is still seen when
-the clock returns. For timing, the two clocks have no paths between them except
-through bn_sync, these reset synchronizers and the dual-clock arrays, and every
+keeps the other domain's halves held. The other domain's internal reset is
+caught by bn_rst_catch, which sets a chain of flops at once and samples it
+through a bn_sync. It gives each side its view of the other side's reset in
+bn_top, and each crossing half has one of its own. A reset that starts and
+ends while the local clock is stopped is then still seen, for at least two
+cycles, when the clock returns, and no logic samples the asynchronous set
+directly. For timing, the two clocks have no paths between them except into
+bn_sync, the set chains of bn_rst_catch and the dual-clock arrays, and every
 such path should be constrained as asynchronous.

@@ -339,12 +339,13 @@ that no test reaches yet is marked as not yet covered.
        while the read half runs, and the next handshake ends on a READY
        that followed no clear.
      - Stale state
-     - Each half catches the other domain's internal reset in a reset
-       synchronizer that asserts at once and is released on the second
-       edge of its own clock. The reset is then seen at the first two
-       edges after the clock returns, while the state synchronizer still
-       holds values from before it, so the half stops and starts no TLP.
-       No synchronous change can cure this, because every value a stopped
-       half holds was sampled before the reset.
+     - Each half catches the other domain's internal reset in a chain of
+       flops that the reset sets at once, and samples the chain through a
+       two-stage synchronizer (bn_rst_catch). The reset is then seen from
+       the second edge after the clock returns, for at least two cycles.
+       A half that entered RUN at the first two edges, on values from
+       before the reset, already has its stop request high, starts no TLP
+       and goes through a new handshake. The asynchronous set reaches no
+       logic except the synchronizer.
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
        recover_rd

@@ -1345,12 +1345,20 @@ it holds ``x_rst_n`` low. The halves in y's domain stay held until ``x_clk``
 runs and x's halves have completed the handshake.
 
 A reset of x is seen in y's domain even if it begins and ends while ``y_clk``
-is stopped. Each half catches the other domain's internal reset in a reset
-synchronizer that asserts at once and is released on the second rising edge
-of its own clock. When ``y_clk`` returns, y's halves therefore act at their
-first edge as if x's reset had just asserted. A read half finishes the TLP it
+is stopped. X's internal reset sets a two-flop chain in y's domain at once,
+and y samples that chain through a two-stage synchronizer (bn_rst_catch).
+Every unit in y's domain sees the same synchronous signal, which rises at the
+second edge of ``y_clk`` after x's reset asserts, or after ``y_clk`` returns,
+and falls at the fourth edge after x's internal reset is released. It is high
+for at least two cycles of ``y_clk``. From then on, y treats x as down (its
+requesters' reads outstanding on y's link are orphaned) and y's crossing
+halves act as if x's reset had just asserted. A read half finishes the TLP it
 has started and starts no other, and both halves wait for a new handshake.
-The state that x's halves showed before that reset never releases them.
+At the two edges before that, y's halves still act on x's state from before
+its reset. A half can then enter RUN on a state of x's half that followed a
+clear, so nothing was queued in that crossing, or with its stop request
+already high. In either case it starts no TLP from before x's reset and stops
+again at its next boundary.
 
 The read half in y's domain enters its held state only at a TLP boundary, once
 it has handed the TLP from x that it had started to y's transmit unit, and

@@ -218,13 +218,13 @@ bn_ord       hold          bmc    abc bmc3         40       After a reset reques
 bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
 bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
-bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 47)
-bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 37)
-bn_ord_hold  single        prove  smtbmc yices     k = 20   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
-bn_ord_hold  one_clock     prove  smtbmc yices     k = 20   One clock, resets at any time: the bound and the safety properties
+bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 43)
+bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 33)
+bn_ord_hold  single        prove  smtbmc yices     k = 26   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
+bn_ord_hold  one_clock     prove  smtbmc yices     k = 26   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half runs or starts a TLP on a value sampled before a reset of the other half
+bn_ord_hold  stopped_clock prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties, and no half starts a TLP on a value sampled before a reset of the other half
 bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
@@ -265,20 +265,21 @@ quiet period would put the first TLP beyond every depth.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
-are skipped. A half may run only if the other half has passed CLEAR out of
-reset since that half's last reset and since this half last ran, as sampled
-through the state synchronizer. With two clocks, a half may also run only if
-the other half was in reset at no step from the one in which its synchronizer
-sampled the value it acts on, and a running half must assert its stop request
-in every step from a reset of the other half to its own next edge, even when
-that reset began and ended between two of its edges. The one-clock proofs
-close by induction of length 20 without added invariants, and the
-stopped-clock proof closes by PDR in about 30 seconds. With the reset
-synchronizer that catches the other domain's reset removed from a copy of the
-RTL, the stopped-clock proof fails at step 23, where a read half whose clock
-stopped through a whole write-half reset runs on without a stop request. The
-two recovery runs reach such a reset of each half and show that the handshake
-still ends after it.
+are skipped. The harness catches each reset in the other clock with
+bn_rst_catch, as bn_top does. A half may run only if the other half has
+passed CLEAR out of reset since that half's last reset and since this half
+last ran, as sampled through the state synchronizer. A running cycle with the
+stop request high starts no TLP, so with two clocks it does not count as a
+run. With two clocks, a half that runs must assert its stop request from its
+second edge after any reset of the other half, even one that began and ended
+between two of its edges. A half whose clock returns after such a reset can
+enter RUN at its first two edges on a value from before the reset, because
+the catch shows that reset only at the second. It may then run only if the
+other half had cleared, or with its stop request high. The one-clock proofs
+close by induction of length 26 without added invariants. At length 20 the
+induction step fails on start states in which the reset catches report a
+reset that the rest of the state does not show. The stopped-clock proof
+closes by PDR.
 
 The two-clock checks of the bound are bounded at 48 steps. The clock fairness
 lets one edge of the slower clock take up to 8 steps, so at a clock ratio near

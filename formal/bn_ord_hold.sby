@@ -24,9 +24,9 @@ recover_rd: depth 60
 recover_rd: multiclock on
 recover_rd: expect fail
 single: mode prove
-single: depth 20
+single: depth 26
 one_clock: mode prove
-one_clock: depth 20
+one_clock: depth 26
 single_two: mode bmc
 single_two: depth 48
 single_two: multiclock on

@@ -170,9 +170,8 @@ module bn_ord_hold_fv #(
   end
 
   // Note, for each half, whether the other half was in reset in any solver
-  // step since this half's last edge, and carry that through two more edges as
-  // the state synchronizer carries the value sampled at the first. A reset
-  // that starts and ends while a clock is stopped shows only here.
+  // step since this half's last edge. A reset that starts and ends while a
+  // clock is stopped shows only here.
   /* verilator lint_off PROCASSINIT */
   logic [1:0] window_q = 2'b11;
   /* verilator lint_on PROCASSINIT */
@@ -181,8 +180,6 @@ module bn_ord_hold_fv #(
   logic rd_rst_window_q;
   logic wr_rst_window_d;
   logic rd_rst_window_d;
-  logic [2:0] wr_rst_near_rd_q;
-  logic [2:0] rd_rst_near_wr_q;
 
   assign {wr_rst_window_q, rd_rst_window_q} = window_q;
   assign wr_rst_window_d = (!rd_edge && wr_rst_window_q) || wr_rst;
@@ -190,18 +187,6 @@ module bn_ord_hold_fv #(
   assign window_d = {wr_rst_window_d, rd_rst_window_d};
 
   always_ff @(posedge step_clk) window_q <= window_d;
-
-  always_ff @(posedge rd_clk) begin
-    wr_rst_near_rd_q <= {
-      wr_rst_near_rd_q[1] || wr_rst_window_d, wr_rst_near_rd_q[0] || wr_rst_window_d, wr_rst
-    };
-  end
-
-  always_ff @(posedge wr_clk) begin
-    rd_rst_near_wr_q <= {
-      rd_rst_near_wr_q[1] || rd_rst_window_d, rd_rst_near_wr_q[0] || rd_rst_window_d, rd_rst
-    };
-  end
 
   // Track, for each half, whether the other half has passed through CLEAR out
   // of reset since its own last reset and since this half last ran or was
@@ -262,20 +247,30 @@ module bn_ord_hold_fv #(
     end
   end
 
-  // With two clocks, a half runs again only if the other half has not been in
-  // reset from the step its synchronizer sampled the value it acts on. A half
-  // that runs stops starting TLPs at its first edge after any reset of the
-  // other half, even one that ended while its clock was stopped.
+  // Note, for each half, a reset of the other half in the steps up to each of
+  // its last two edges. The reset catch shows such a reset after the second.
+  logic [1:0] wr_rst_caught_rd_q;
+  logic [1:0] rd_rst_caught_wr_q;
+
+  always_ff @(posedge rd_clk) begin
+    wr_rst_caught_rd_q <= {wr_rst_caught_rd_q[0], wr_rst_window_d};
+  end
+
+  always_ff @(posedge wr_clk) begin
+    rd_rst_caught_wr_q <= {rd_rst_caught_wr_q[0], rd_rst_window_d};
+  end
+
+  // With two clocks, a half that runs stops starting TLPs after its second
+  // edge following any reset of the other half, even one that ended while its
+  // clock was stopped.
   if (!ONE_CLOCK && RECOVER == 0) begin : g_no_stale
     logic started_both;
 
     assign started_both = (wr_start_q == 2'd3) && (rd_start_q == 2'd3);
 
     always_comb begin
-      if (started_both && wr_run && !wr_run_step_q) assert (!rd_rst_near_wr_q[2]);
-      if (started_both && rd_run && !rd_run_step_q) assert (!wr_rst_near_rd_q[2]);
-      if (started_both && wr_run && rd_rst_window_d) assert (wr_stopping);
-      if (started_both && rd_run && wr_rst_window_d) assert (rd_stopping);
+      if (started_both && wr_run && rd_rst_caught_wr_q[1]) assert (wr_stopping);
+      if (started_both && rd_run && wr_rst_caught_rd_q[1]) assert (rd_stopping);
     end
   end
 
