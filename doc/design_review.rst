@@ -343,9 +343,9 @@ that no test reaches yet is marked as not yet covered.
        flops that the reset sets at once, and samples the chain through a
        two-stage synchronizer (bn_rst_catch). The reset is then seen from
        the second edge after the clock returns, for at least two cycles.
-       A half that entered RUN at the first two edges, on values from
-       before the reset, already has its stop request high, starts no TLP
-       and goes through a new handshake. The asynchronous set reaches no
-       logic except the synchronizer.
+       The asynchronous set reaches no logic except the synchronizer. At
+       the first two edges the half can still enter RUN on values from
+       before the reset, so the case is only partly fixed. The
+       stopped-clock proof fails on it and is listed as a known issue.
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
        recover_rd

@@ -1355,10 +1355,10 @@ requesters' reads outstanding on y's link are orphaned) and y's crossing
 halves act as if x's reset had just asserted. A read half finishes the TLP it
 has started and starts no other, and both halves wait for a new handshake.
 At the two edges before that, y's halves still act on x's state from before
-its reset. A half can then enter RUN on a state of x's half that followed a
-clear, so nothing was queued in that crossing, or with its stop request
-already high. In either case it starts no TLP from before x's reset and stops
-again at its next boundary.
+its reset, and a half can enter RUN on it. It stops again at its next boundary
+once the reset shows, and the handshake that follows can end on a READY of
+x's half that came before y's half stopped. This is a known weakness of the
+synchronized catch.
 
 The read half in y's domain enters its held state only at a TLP boundary, once
 it has handed the TLP from x that it had started to y's transmit unit, and
