@@ -224,7 +224,7 @@ bn_ord_hold  single        prove  smtbmc yices     k = 26   One clock, one reset
 bn_ord_hold  one_clock     prove  smtbmc yices     k = 26   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails at step 41, see below)
+bn_ord_hold  stopped_clock prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
 bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
 bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
@@ -274,8 +274,8 @@ after any reset of the other half, even one that began and ended between two
 of its edges, because the catch shows the reset only then. The one-clock
 proofs close by induction of length 26 without added invariants. At length 20
 the induction step fails on start states in which the reset catches report a
-reset that the rest of the state does not show. The stopped-clock proof fails
-at step 41. The read half's clock stops through a whole write-half reset, the
+reset that the rest of the state does not show. The stopped-clock proof fails,
+with PDR counterexamples of 41 and 48 steps in two runs. In one, the read half's clock stops through a whole write-half reset, the
 read half enters RUN at its second edge after the clock returns with its stop
 request high, stops, and in the next handshake runs on a write-half READY that
 came before it stopped. A catch whose asynchronous set reaches the state
