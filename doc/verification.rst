@@ -275,12 +275,15 @@ of its edges, because the catch shows the reset only then. The one-clock
 proofs close by induction of length 26 without added invariants. At length 20
 the induction step fails on start states in which the reset catches report a
 reset that the rest of the state does not show. The stopped-clock proof fails,
-with PDR counterexamples of 41 and 48 steps in two runs. In one, the read half's clock stops through a whole write-half reset, the
-read half enters RUN at its second edge after the clock returns with its stop
-request high, stops, and in the next handshake runs on a write-half READY that
-came before it stopped. A catch whose asynchronous set reaches the state
-logic directly closes this proof, but it lets an asynchronous assertion reach
-the inputs of several flops.
+with PDR counterexamples of 41 and 48 steps in two runs. In the first, the read
+half's clock stops through a whole write-half reset. The read half enters RUN
+at its second edge after the clock returns, with its stop request high, stops,
+and in the next handshake runs on a write-half READY that came before it
+stopped. A catch whose asynchronous set reaches the state logic directly
+closes this proof, but it lets an asynchronous assertion reach the inputs of
+several flops. The bn_ord runs order and stopped_clock pass with the
+synchronized catch, so no TLP is lost, duplicated or reordered within their
+depths.
 
 The two-clock checks of the bound are bounded at 48 steps. The clock fairness
 lets one edge of the slower clock take up to 8 steps, so at a clock ratio near
