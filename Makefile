@@ -29,6 +29,7 @@ include formal/formal.mk
 include model/model.mk
 include syn/syn.mk
 include dv/mutants/mutants.mk
+include dv/mutants/eqy/eqy.mk
 
 test: test-regmap test-npt test-top
 

@@ -21,6 +21,7 @@ test-top       Top-level tests, four parameter builds                           
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
+formal-deep    Deep two-clock runs of bn_ord, outside CI                        Every run ends in PASS
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -96,16 +97,17 @@ gen_burst           Completions made by the bridge queued behind a low completio
 rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
 stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
+refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
 first-cycle reset tests. A fifth build, min, sets every queue depth to the
-smallest the specification allows and runs the sweep and the link-down and
-flush tests, so its a_drain_bound assertion checks the local containment
-bound at those depths. It runs with ``make DV_CONFIGS=min test-top``, outside
-CI. A test listed in ``dv/tests/known_issues.txt`` still
+smallest the specification allows and runs the sweep and the link-down, flush
+and refusal_window tests, so its a_drain_bound assertion checks the local
+containment bound at those depths. It runs with ``make DV_CONFIGS=min
+test-top``, outside CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
 
 Random test
@@ -129,32 +131,90 @@ reports and the counters at the end. Where the specification leaves two
 outcomes open (a write taken as a reset ends is forwarded or dropped), the
 test accepts exactly those and counts them.
 
-Before a link or reset event the test stops new requests until both receive
-queues are empty. The completer model keeps answering while a request waits
-at a port, because that request can need the tags its completions free. The
-side of the event finishes the TLP it presents. The test then queues one to
-three TLPs at the other side and one at the side of the event, and fires the
-event while both ports are at a first beat or in the middle of a TLP, with
-earlier traffic still in the bridge. The side of the event gives up a first
-beat that was not taken, and a reset loses its TLP whole. A TLP taken within
-8 cycles before an event, or after it, may have either outcome. A TLP taken
-more than 64 cycles after a link goes down or returns must have the outcome
-from after it.
+Before a link or reset event the test stops new requests at both sides and
+lets neither send table writes, then waits until the receive queue of the side
+of the event holds only memory requests, malformed requests and completions.
+Whatever the other side's controller holds stays queued. The test then queues
+a burst of up to 10 TLPs at the other side and up to 4 at the side of the
+event, and fires the event while both ports are at a first beat or in the
+middle of a TLP, with earlier traffic still in the bridge. Each TLP of the
+other side's burst is held back for a random time, up to 300 cycles for a link
+event and up to the post-reset quarantine plus 400 cycles for a reset, so its
+queue drains before, during and after the periods that the event starts. The
+queue at the other side holds 2 to 80 TLPs when the event fires.
+
+When a link goes down, its controller finishes the TLP whose first beat was
+taken and discards every TLP it had not started, as a transaction layer does
+when its link goes down. Through a reset of the bridge alone the controller
+keeps its queue but gives up the TLP it presents, which is then lost whole. The
+model classifies every queued TLP of the reset side again against the
+registers as reset, so its BAR2 and BAR4 requests get UR because forwarding is
+off, and its completions meet quarantined tags and are dropped as unexpected.
+
+A TLP of the other side that was not taken at the event, or was taken within 8
+cycles before it, may have the outcome from before or after the event. A TLP
+taken more than 64 cycles after a link goes down or returns must have the
+outcome from after it. A read of the side whose link went down that still
+leaves at the other side within 64 cycles is orphaned, and its completions may
+be discarded silently or dropped as unexpected. A request toward a reset side
+must be refused when it is taken more than 64 cycles after the reset asserts
+and before the reset is released, and forwarded when it is taken more than 128
+cycles after the release, except a BAR2 or BAR4 read taken before the
+quarantine below ends, which must get UR.
+
+The model computes the read quarantine that follows a reset from the
+specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
+clock after that side's internal reset is released, on the third clock edge
+after its reset input rises. A read predicted within a margin of 16 cycles of
+each clock on either side of that end may have either outcome, and exactly one
+of them must be seen. Tests that wait for the quarantine wait for its end in
+the model and then check that the bridge's quarantine flags are low.
+
+After a reset the test writes CPL_TIMEOUT of the reset side ahead of the rest
+of its configuration, because completions for reads issued on that side's
+link queue behind the configuration at its controller. Until the side has
+taken its configuration, the completer answers the reads that leave there
+within 60 cycles and without faults.
+
+After the traffic stops, the test waits until every expectation that no event
+made optional is met, and at least 10 ticks of the completion timeout so that
+the last timeouts and late completions arrive, before its final checks.
 
 Every MSI-X event that the model knows will happen must be followed by a
 request for its vector that comes after every forwarded write expected before
 the event and taken by the controller, also across link events and resets. A
-reset of a side drops the events pending at that side. At the other side, an
-event caused by the reset side becomes possible only, unless a forwarded write
-sent after its cause has already left. Requests of one vector merge, so a
-request that overtakes its writes is hidden when a later request of that
-vector follows them. The read quarantine that follows a reset is taken into
-the model from the design's quarantine outputs, not computed from
-CPL_TIMEOUT_RESET.
+reset of a side drops the events pending at that side, and a peer write of the
+other side still queued at the reset may reach the reset side's registers
+after it, so its scratchpad value and its interrupt become possible. At the
+other side, an event caused by the reset side becomes possible only, unless a
+forwarded write sent after its cause has already left. Requests of one vector
+merge, so a request that overtakes its writes is hidden when a later request
+of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
 1000 on the default build.
+
+Refusal window test
+-------------------
+
+When a link goes down, the reads queued toward it are refused by bn_npt,
+whose refusal queue holds NP_DEPTH entries. That depth rests on the other side
+seeing the link down before the non-posted slots released by the refusals
+return to it. refusal_window tests that window. Side B's NP ready is held low,
+so the NP queue toward B fills and further reads wait at side A. Side A's
+completion ready is low, so no UR completion can leave toward A. B's NP ready
+then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
+their slots to A, and B's link goes down 0 to 11 B cycles later. A therefore
+admits reads in the cycles in which the returned slots and the link state
+cross into its domain. Each round sends NP_DEPTH, 2 x NP_DEPTH or 3 x NP_DEPTH
+reads, and the last 12 rounds first leave 3 reads outstanding on B's link,
+which the link-down flush owes a UR completion. Side B's completer holds every
+read, so every read must get exactly one UR completion once A's completion
+ready is high again, within 6,000 cycles. UR error reports at A are allowed
+but not required, because the refusals at A's ingress and those of
+containment cannot be told apart at the ports. After each round B's link
+returns and two reads must complete normally.
 
 bn_npt unit tests
 =================
@@ -193,42 +253,47 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 900 seconds. The one-clock and cover runs of bn_ord use
-a 256-bit data bus with 16-beat data queues, so both data queues fill within
-the bounded depth. A proof holds in every reachable state. A bounded check
-covers every trace up to its depth in solver steps, and a two-clock step is
-half a clock period. A cover run must reach each of its cover statements
-within its depth. A run that fails, times out or ends undecided fails the
-target. A run named in ``dv/tests/known_issues.txt`` may end with a
-counterexample, and it is then listed apart.
+time, each limited to 900 seconds. The bn_ord harness has 4 posted header
+slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
+completion header slots. The last two are below the minimum of the parameter
+table, which the RTL accepts, so the non-posted and completion pointers and
+counts wrap after few TLPs. The cover run of bn_ord uses a 256-bit data bus
+with 16-beat data queues, so both data queues fill within its depth. A proof
+holds in every reachable state. A bounded check covers every trace up to its
+depth in solver steps, and a two-clock step is half a clock period. A cover
+run must reach each of its cover statements within its depth. A run that
+fails, times out or ends undecided fails the target. A run named in
+``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
+listed apart.
 
-============ ============= ====== ================ ======== ======================================================================
-Harness      Task          Mode   Engine           Depth    Properties
-============ ============= ====== ================ ======== ======================================================================
-bn_npt       tags          prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
-bn_npt       age           bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
-bn_npt       contain       bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
-bn_npt       cover         cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       order         prove  smtbmc yices     k = 6    One clock, one reset: P leave once and in order, and the posted in-flight bounds hold
-bn_ord       one_clock     bmc    abc bmc3         36       P leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), P never waits on NP
-bn_ord       two_clock     bmc    abc bmc3         52       The same with two clocks, ratio at most 3
-bn_ord       stopped_clock bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
-bn_ord       contain       bmc    abc bmc3         34       Ordering up to and through containment
-bn_ord       hold          bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
-bn_ord       cover         cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
-bn_ord_hold  cover         cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
-bn_ord_hold  cover_two     cover  smtbmc yices     40       Two clocks: the start handshake ends
-bn_ord_hold  recover_wr    bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 43)
-bn_ord_hold  recover_rd    bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 33)
-bn_ord_hold  single        prove  smtbmc yices     k = 26   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
-bn_ord_hold  one_clock     prove  smtbmc yices     k = 26   One clock, resets at any time: the bound and the safety properties
-bn_ord_hold  single_two    bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
-bn_ord_hold  two_clock     bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
-bn_ord_drain long          bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
-bn_npt_drain refuse        prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
-bn_npt_drain cover         cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
-============ ============= ====== ================ ======== ======================================================================
+============ ============== ====== ================ ======== ======================================================================
+Harness      Task           Mode   Engine           Depth    Properties
+============ ============== ====== ================ ======== ======================================================================
+bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
+bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
+bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
+bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
+bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
+bn_ord       two_clock      bmc    abc bmc3         52       P, NP and Cpl leave once and in order and NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3
+bn_ord       stopped_clock  bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
+bn_ord       contain        bmc    abc bmc3         34       Ordering up to and through containment
+bn_ord       hold           bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
+bn_ord       cover          cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
+bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
+bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
+bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
+bn_ord_hold  cover_two      cover  smtbmc yices     40       Two clocks: the start handshake ends
+bn_ord_hold  recover_wr     bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 43)
+bn_ord_hold  recover_rd     bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 33)
+bn_ord_hold  single         prove  smtbmc yices     k = 26   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
+bn_ord_hold  one_clock      prove  smtbmc yices     k = 26   One clock, resets at any time: the bound and the safety properties
+bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
+bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
+bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
+bn_ord_drain long           bmc    abc bmc3         54       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
+============ ============== ====== ================ ======== ======================================================================
 
 The tags proof is strengthened by invariants proved with it: a tag is owned
 exactly when its state is not free, the number of free tags equals the fill of
@@ -236,32 +301,80 @@ the free list, and each valid slot of the free list holds a free tag, each tag
 once. The hold run of bn_ord checks that the read half reaches its TLP
 boundary when its outputs are taken.
 
-The posted order proof is strengthened by invariants proved with it. With one
-clock and one reset, both held-reset handshakes take the same steps every
-time, so the harness pins each start-up step by its cycle count. Both halves
-run from the fourteenth cycle after reset, and the quiet period ends a cycle
-later. If the handshake changes, the induction step fails and the schedule
-must be read again from a cover trace. Every posted count, Gray count and
-synchronizer stage is matched against a wider ghost count, because a count one
-bit wider than its queue cannot order two counts. The harness walks the posted
-header queue from the output stage to the newest entry, and each entry must
-carry the next serial number and the beats admitted for it. Posted traffic in
-this proof starts once both halves run, and the bounded runs cover the cycles
-before that. With the header write address of the write half changed to the
-admission index in a copy of the RTL, the proof fails at the queue walk.
+The one-clock proof of bn_ord is strengthened by invariants proved with it,
+so it closes by induction of length 1. With one clock and one reset, both
+held-reset handshakes take the same steps every time, so the harness pins each
+start-up step by its cycle count, along with every count, pointer and
+synchronizer stage before traffic starts. Both halves run from the fourteenth
+cycle after reset, and the quiet period ends a cycle later. If the handshake
+changes, the induction step fails and the schedule must be read again from a
+cover trace. Every count, Gray count and synchronizer stage of the three
+queues is matched against a wider ghost count, because a count one bit wider
+than its queue cannot order two counts. The ghost counts of each queue, from
+admission to the released count seen by the write half, must stay in order,
+and a count that steps by one at most per cycle must stay within one of the
+count it follows. The harness walks the posted header queue from the output
+stage to the newest entry, and each entry must carry the next serial number
+and the beats admitted for it. Each non-posted and completion entry must
+carry its serial number in its slot.
 
-The tags proof, the one-clock handshake proofs, the posted order proof and
-the refusal proof are unbounded. NP and Cpl order, the posted wait and the
-bounds of bn_npt are bounded checks. For the posted wait, k-induction at
-length 10 and PDR did not close within 15 minutes. The one-clock run stops at
-depth 36, because the next step did not finish within 4 minutes. Within that
-depth the cover run fills every queue and wraps every header read pointer. The
-data pointers, the crossing counts and the posted sequence number wrap only
-later. The NP counts wrap at step 43, and 16 posted writes need four turns of
-the release loop, about 67 steps. NP and Cpl order across a wrap of the posted
-sequence number is therefore checked in simulation only (a_np_after_p,
-a_cpl_after_p). The proofs run with QUIET_CYCLES at 2, because the default
-quiet period would put the first TLP beyond every depth.
+For ordering, the harness keeps beside each non-posted and completion entry
+the last posted write it must see gone, as the specification defines it, and
+an age. An order word in the crossing must carry a snapshot between that need
+and its anchor, or no wait bit where the need is already met, and its anchor
+may lag the posted count by no more than its age, which is fixed by the stage
+the word has reached. A waiting entry's snapshot lies ahead of the sent count,
+and a cleared entry's need is met. For ID-based ordering, the requester entry
+of each requester ID is pending exactly when its sequence number lies ahead of
+the write half's copy of the sent count, and then at or past the last write
+of that requester. For the posted wait, the harness counts the cycles that
+the oldest write not yet started needs to reach the output stage while the
+output is free and nothing is owed at the ingress: publishing goes one entry a
+cycle, the published count is visible to the read half three cycles later,
+and each discard entry ahead of the write takes one cycle at the head. The
+wait count plus that number must stay within the bound of 8 cycles.
+
+Traffic in the one-clock proof starts once both halves run, and the bounded
+runs (two_clock, contain) cover the cycles before that. Two faults, each
+applied to a copy of the RTL, make the induction step fail: a tag request for
+a forwarded read started without its cleared flag fails the invariant that a
+read waiting for its tag is cleared, and a completion's first beat loaded
+without its cleared flag fails the invariant that a completion starting at the
+output has its need met. At length 1 a fault shows up this way rather than as
+a trace from reset. The proof took 140 CPU seconds on the present RTL, and 152
+and 159 CPU seconds in two runs before the handshake's peer reset
+synchronizers were added. It replaces a posted order proof of induction length
+6 and a bounded run of all these properties to depth 36, which took 133 and 45
+CPU seconds on the same machine. With yices in place of bitwuzla, the same
+proof gave no result within 10 minutes of wall-clock time on the same shared
+machine.
+
+The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
+and the refusal proof are unbounded. With two clocks, ordering, loss and
+duplication are bounded checks at 52 steps, about 26 cycles of each clock. In
+one clock none of the data pointers, crossing counts or the posted sequence
+number wraps within 36 steps, so none wraps in the two-clock run either. NP
+and Cpl order across a wrap of the posted sequence number with two clocks is
+checked in CI by simulation only (a_np_after_p, a_cpl_after_p). The bounds of
+bn_npt are bounded checks as well. The proofs run with QUIET_CYCLES at 2,
+because the default quiet period would put the first TLP beyond every bounded
+depth.
+
+``make formal-deep`` runs the two-clock check and its covers to 150 steps,
+outside CI, because each run takes hours of one core. It uses a 512-bit data
+bus with 16 posted and 12 completion data beats, the smallest that the
+parameter table allows at that width, so the fewest beats wrap the data
+pointers. Its covers must reach every queue full, every header and data
+pointer wrapped, every crossing count wrapped, the posted sequence number
+wrapped and three TLPs of each class gone within that depth. The same covers
+in one clock at that size reached all queues full at step 24, every header
+write pointer wrapped at step 27, every header read pointer wrapped at step
+31 and three TLPs of each class gone at step 41, and an earlier run of the
+first three covers alone found both data queues full at step 48. The data
+pointer, crossing count and sequence number covers were not reached by step
+47, where that run was stopped. A two-clock step is half a clock period, so
+150 steps allow about 75 cycles, which is not yet shown to be enough, and
+neither deep run has been run to its end.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
@@ -281,7 +394,7 @@ at its second edge after the clock returns, with its stop request high, stops,
 and in the next handshake runs on a write-half READY that came before it
 stopped. A catch whose asynchronous set reaches the state logic directly
 closes this proof, but it lets an asynchronous assertion reach the inputs of
-several flops. The bn_ord runs order and stopped_clock pass with the
+several flops. The bn_ord runs one_clock and stopped_clock pass with the
 synchronized catch, so no TLP is lost, duplicated or reordered within their
 depths.
 
@@ -346,7 +459,14 @@ queue and the transmit port between bn_npt and the requester are not in this
 harness, and the down_drain test times the whole delivery.
 
 The same properties are written as concurrent SVA in ``dv/chk`` for
-simulation, including the free-list invariants and the handshake bound.
+simulation, including the free-list invariants and the handshake bound. The
+bn_ord checker compares the header of every posted, non-posted and completion
+TLP that leaves its queue with the one written (a_p_in_order, a_np_in_order,
+a_cpl_in_order), so a lost or duplicated TLP fails at the next departure. A
+completion leaves its queue when its first beat moves to the output stage or
+when it is skipped under containment, and a_cpl_after_p checks its wait at
+that point, because a later completion can be skipped while an earlier one
+still waits in the output stage.
 
 Murphi models
 =============
@@ -512,40 +632,165 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Mutant builds compile their C++ at -O0 without coverage and share
-objects through ccache. A row stopped by the wall-clock limit has no verdict,
-fails the target and cannot be waived. ``dv/mutants/waivers.tsv`` holds at
-most two waivers, each with its reason.
+up to date. Mutant builds compile their C++ at -O0 without coverage. Before the
+rows, the unmutated tree of every build that a row needs is compiled with the
+same settings, also where ``make test`` stands in for its runs, so that ccache
+holds its objects. Most mutants leave every generated header as it was and
+change one or two of the C++ groups that Verilator writes, so their builds
+compile only those groups. Every row prints its wall and CPU time. A row
+stopped by the wall-clock limit has no verdict, fails the target and cannot be
+waived. ``dv/mutants/waivers.tsv`` holds at most two waivers, each with its
+reason.
 
-Row m08 left the table because a later fix rewrote its line in
-``bn_ord_rd_np.sv``, and ``draw.sh`` drew m31 in its place, numbered after the
-highest id.
+Rows leave the table only when their line is gone or they do not build, and
+each stays in it as a comment line, so ``draw.sh`` never draws its line again.
+``draw.sh 1 <unit> <kind>`` draws a replacement from the same unit and kind,
+numbered after the highest id.
+
+===== ==================== ========= =============================================================
+Row   File                 Replaced  Why it left
+===== ==================== ========= =============================================================
+m08   bn_ord_rd_np.sv      m31       A later fix rewrote its line
+m29   bn_regs.sv           m32       Does not build, see below
+m11   bn_ord_rd_out.sv     m33       Its reset was removed, see below
+m12   bn_ord_wr_cpl.sv     m34       Its reset was removed, see below
+===== ==================== ========= =============================================================
+
+m29 runs the requester-ID generate loop of ``bn_regs.sv`` one pass further,
+which drives entry MAX_RIDS of a packed array that has MAX_RIDS entries. slang
+rejects that as an out-of-range index, so ``make lint``, ``make elab`` and
+synthesis fail on it, and Verilator -Wall reports the array as driven twice.
+Only the test build, which does not stop on warnings, accepts it and keeps one
+of the two drivers.
+
+m11 and m12 changed the reset value of a register that is read only while a
+valid set together with it is high. The beat fields of ``bn_ord_rd_out``
+(header, metadata, start, end and dword count, read only with out_valid) and
+the publish fields of ``bn_ord_wr_cpl`` (order entry address, requester-ID
+match, RO and IDO, read only with pub_q) were therefore taken out of reset,
+which removes the reset gating of about 250 flops in each of the four read-half
+output stages and 37 in each completion write half. They feed only storage
+that is written under their valid, so the gate-level X check's sampled outputs
+are unaffected. eqy compared each changed module with its previous version
+through a shell that shows the qualified fields only while their valid is
+high. The previous version starts from an unknown state, so its outputs count
+only once a reset or a load has made them known. Both runs proved the two
+versions equal. In the same setups, three wrong versions of the output stage
+(end of TLP loaded from the start flag, start flag changed, out_valid not
+reset) and two of the write half (IDO loaded from the RO bit, the stop of the
+write half no longer clearing its state) failed. The runs are not kept,
+because their reference is the RTL before the change. After the change ``make lint`` was clean, and 18 runs of the
+default and small builds passed all of their 30 tests (posted, perf, reads,
+the IDO, RO, reset, link-down, flush and glitch tests, the sweep, the tag
+tests and three random seeds), and so did the bn_ord formal runs order,
+one_clock, two_clock, contain, cover and hold and the bn_ord_drain run.
+``make gl-xcheck`` and ``make gl-test`` were not run on it.
+
+``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
+where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
+(``dv/mutants/eqy/eqy.mk``, outside CI) applies each waived row to a copy of
+its file and has eqy compare the copy with the original through
+``dv/mutants/eqy/bn_npt_tags.eqy``, at NUM_TAGS 8 and through a shell module
+with flat ports. A killed row of the same file (m16) runs the same way as a
+control and must come out different, so a setup that cannot tell two designs
+apart fails the target.
 
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
 make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows                           22 killed, 6 survived, 2 waived
+make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived, 2 waived
+                    were replaced
+make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
+                    m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
+                    cleanup
+dv/mutants/run.sh   Every row but m20 and m21, one at a   The unmutated runs passed. 25 killed (m32 by reg_upper,
+                    time, on the present RTL              m33 by the sweep, m34 by ido_held), m03, m15 and m25
+                                                          survived
+make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
 
-The survivors of the last full run, and why each is still alive:
+Three rows survive, and neither waiver is free for them:
 
 ===== ==================== ===================================================================================
 Row   File                 Reason
 ===== ==================== ===================================================================================
 m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. A SymbiYosys miter proves the outputs equal
-m11   bn_ord_rd_out.sv     Reset value of out_eop, read only with out_valid. A SymbiYosys miter proves the outputs equal
-m12   bn_ord_wr_cpl.sv     Reset value of pub_ido_q, read only when the order array is written. A SymbiYosys miter proves the outputs equal
 m15   bn_credit.sv         A non-posted take never carries data, proved on bn_tx_arb, so the non-posted data count never moves
-m25   bn_tx.sv             Reached only when the completion holding buffer is empty in mid-TLP. cpl_gap_down found no such gap in 48 rounds
-m29   bn_regs.sv           Drives an entry that does not exist. slang rejects it, and Verilator keeps the original driver of entry 0
+m25   bn_tx.sv             Cannot be reached from the ports, see below
 ===== ==================== ===================================================================================
 
-The miters of m03, m11, m12 and m15 reset only in the first cycle and leave
-reset, the run state and every input free afterwards, so resets in mid-traffic
-and the held-reset handshake are inside the proofs. Each has a negative
-control that fails. They were run outside the repository and are not a make
-target. The two waivers are used by m20 and m21, so these four cannot be
-waived, the full table fails, and only ``make mutants-npt`` runs in CI. The
-full table also needs about 36 CPU-minutes, which CI's half hour on two cores
-cannot hold together with the other targets.
+The miters of m03 and m15 reset only in the first cycle and leave reset, the
+run state and every input free afterwards, so resets in mid-traffic and the
+held-reset handshake are inside the proofs. Each has a negative control that
+fails. They were run outside the repository and are not a make target.
+
+The flag of m03 qualifies a valid, and control state stays reset, so its reset
+is kept. The counter of m15 could go, but bn_credit's own outputs would change,
+and the two designs are equal only at the top, where eqy has not been run.
+
+m25 sets cpl_dropping in the first cycle of a link down when a completion has
+started on the transmit port and bn_tx's completion holding buffer is empty.
+The holding buffer keeps each beat until the port takes it, and the
+completion read half of bn_ord loads every beat after the first in the cycle
+its output register frees, so the buffer is never empty in the middle of a
+completion. A count of such cycles, added to a copy of bn_tx, stayed at zero
+in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
+at 25 to 100%, with and without writes toward the same side) and in the first
+34 to 48 us of random seeds 101 to 103. The copy is not kept.
+
+With three survivors the full table fails, so CI runs ``make mutants-npt``
+through ``make ci-mutants``, and ``CI_MUTANTS=mutants`` switches it to the
+whole table once every row is killed or waived. The full table also needs
+about 2,300 CPU-seconds, which CI's half hour on two cores cannot hold together
+with the other targets.
+
+Continuous integration
+======================
+
+``.ci/run`` runs two lanes side by side. The simulation lane runs lint and
+test, then coverage, then the mutant share, and the proof lane runs elab and
+then formal. The simulation lane runs five nice levels down, so that the
+formal runs keep their pace within their 900 s wall-clock limit. Each lane
+stops at its first failed step, and the run fails if either lane does. Every
+top-level build prints its wall and CPU time and the CPU time of its
+verilation, every simulation and mutant row prints its own, and ``.ci/run``
+sums wall and CPU time per step.
+
+The last run with the whole table, ``CI_MUTANTS=mutants .ci/run`` with an
+empty HOME in a clean clone, was held to two cores of a machine whose other
+six cores ran layouts. Other work shared those two cores as well, with a load
+average of 23 to 35, so the wall times below are stretched and only the CPU
+times carry over to a machine of your own.
+
+=========== ======== ======= ======================================================================
+Step        Wall (s) CPU (s) Result
+=========== ======== ======= ======================================================================
+lint, test  2,636    1,765   369, 66 and 92 passed, 0 failed
+coverage    3        2       Lines 1,078 of 1,101, branches 2,328 of 2,354, 25 of 25 cover points
+mutants     2,774    2,300   22 killed, 6 survived, 2 waived, so the step failed
+elab        356      28      Passed
+formal      3,344    666     17 passed, 1 known issue, 3 stopped at the 900 s limit
+whole run   5,414    4,761   Failed (mutants and formal)
+=========== ======== ======= ======================================================================
+
+The three formal runs that reached their limit (bn_ord two_clock, order and
+stopped_clock) got about a tenth of a core under that load, and they were cut
+short, so the formal CPU time above is low. Run again with
+``FORMAL_TIMEOUT=2700`` on the same cores, all three passed, in 2,142, 1,468
+and 1,421 s of wall clock, so the formal verdicts are 20 passed and 1 known
+issue, as before. The last ``make formal`` on an 8-core machine took 984
+CPU-seconds. The top-level builds took 290 (default),
+169 (small), 196 (large) and 77 (plain) CPU-seconds, of which 10 to 18 were
+verilation and the rest C++ compile and link. The 60 top-level simulations
+took 567 CPU-seconds, the longest being the large-build random runs at about
+60 each. In the mutant step, compiling the unmutated trees for the cache took
+418 CPU-seconds (224 of them for the four bn_npt unit builds). A mutant whose
+generated headers stay as they were then took 15 to 60 CPU-seconds, and one
+that changes a header, which recompiles every group, 80 to 250. Without the
+primed cache, the whole table took about 71 CPU-minutes in an earlier run.
+
+With a complete formal step, CI needs about 5,100 CPU-seconds, which is at
+least 42 minutes on two cores of its own, so it does not meet the half hour.
+The mutant step and the test step are most of it. In the test step, the four
+coverage builds take 732 CPU-seconds and the top-level simulations 567.

@@ -62,9 +62,16 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 
 ## Running
 
-CI runs `make lint test elab formal coverage mutants-npt` through `.ci/run`, which installs
-what Debian serves of the tools it uses, passes with an empty HOME and prints wall and CPU time
-per step. The last run took 20 minutes and 3,618 CPU-seconds (about 60 CPU-minutes) on an 8-core machine that was also running three layouts, so it needs at least 30 minutes on two cores and has not been timed there. The tools are Verilator 5.052, slang, Yosys with read_slang,
+CI runs `make lint test elab formal coverage` and a share of the mutant table through
+`.ci/run`, which installs what Debian serves of the tools it uses and passes with an empty HOME.
+It runs two lanes side by side. One runs lint, test, coverage and the mutants, and the other
+runs elab and formal, so that the proofs keep both cores busy while the test builds wait on each
+other.
+Each lane stops at its own first failure, and `.ci/run` prints the wall and CPU time of every
+step. The mutant share is set by CI_MUTANTS in `dv/mutants/mutants.mk`. It is `mutants-npt`
+until every row of the table is killed or waived, and `CI_MUTANTS=mutants .ci/run` runs the
+whole table, in which a survivor fails CI. Every top-level build, simulation and mutant row
+prints its own wall and CPU time. The tools are Verilator 5.052, slang, Yosys with read_slang,
 SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at
 `$FLOW_HOME`.
 
@@ -76,8 +83,9 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
-| `make mutants` | Runs the whole mutant table against its catching tests (outside CI) |
+| `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
+| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
 | `make units` | Cells and flops per unit instance, after `make synth` (outside CI) |
@@ -107,7 +115,8 @@ targets are the requirements' figures.
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, the one-clock handshake (two runs), the posted order of bn_ord and the refusal of reads under containment. Bounded depths 34 to 54, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 18 minutes with 2 jobs, reusing the unmutated results of `make test` | `make mutants` |
+| Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 2,300 CPU-seconds with 2 jobs, reusing the unmutated results of `make test` | `make mutants` (in `CI_MUTANTS=mutants .ci/run`) |
+| CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 298,868 cells, 32 SRAM macros, 53,904 flops, worst setup slack +589.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
 | One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations (not compared with an RTL run at the same sizes) | `make gl-test` |
@@ -202,9 +211,17 @@ not passed on every unit and one known issue can act on stale state.
   is rejected by slang and equivalent in Verilator, but the two waivers are used by m20 and m21.
   m25 is reached only when the completion holding buffer runs empty in mid-TLP, which no test
   has produced. The full table therefore fails and only the bn_npt share runs in CI.
-- CI time: with the whole mutant table, CI needs about 71 CPU-minutes, at least 35 minutes on two
-  cores, over the half hour. Top-level mutant builds (about 85 CPU-s each) and the four test
-  builds take most of it. The CI of the README's command has not been timed on two cores.
+- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
+  two cores, over the half hour. The last run on two cores took 4,761 CPU-seconds (mutants 2,300,
+  lint and test 1,765, formal 666 with three runs cut short, elab 28, coverage 2) and 90 minutes,
+  because other work shared its cores. The four coverage builds of the test step (732
+  CPU-seconds) and the mutant builds that change a generated header (80 to 250 CPU-seconds each)
+  are the largest remaining shares. The CI of the default `mutants-npt` share has not been timed
+  on two cores.
+- Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
+  (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in the last CI
+  run, although CI runs its simulation lane at a lower priority than the proofs. Run again
+  with `FORMAL_TIMEOUT=2700` on the same cores, all three passed (2,142, 1,468 and 1,421 s).
 - The random test empties both receive queues before each link or reset event, so an event never
   meets a long queue at a receive port. Its reference model takes the read quarantine after a
   reset from the design's quarantine outputs instead of computing it from CPL_TIMEOUT_RESET.
