@@ -928,10 +928,14 @@ module bn_ord_fv
     // cycles back, and the crossing synchronizers against the ghost counts
     always_comb begin
       if (FULL && started) begin
-        assert (dut.u_hold_wr.u_sync_peer_rst.chain_q ==
+        assert (dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q ==
                 ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
-        assert (dut.u_hold_rd.u_sync_peer_rst.chain_q ==
+        assert (dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q ==
                 ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
+        assert (dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
+        assert (dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
+        assert (dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
+        assert (dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
         assert (rd_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd9) : RUN));
         assert (rd_state_seen_q[1] == ((boot_step >= 5'd2) ? boot_state(boot_step - 5'd2, 5'd9) : RUN));
         assert (wr_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd13) : RUN));
