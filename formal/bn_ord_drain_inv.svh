@@ -157,6 +157,10 @@ always_comb begin
     `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == RUN);
     `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[1] == RUN);
     `BN_FV_INV(dut.u_hold_wr.drain_q == '0 && dut.u_hold_rd.drain_q == '0);
+    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q == 2'b11);
+    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q == 2'b11);
+    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] && dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1]);
+    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] && dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1]);
   end
 end
 
@@ -165,6 +169,14 @@ end
 always_comb begin
   if (CHECKS[0] && started) begin
     `BN_FV_INV(both_ran_q == (boot_step >= 5'(BOOT_RUN)));
+    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q ==
+            ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
+    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q ==
+            ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
+    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
+    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
+    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
+    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
     `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[0] == rd_state_seen_q[0]);
     `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[1] == rd_state_seen_q[1]);
     `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == wr_state_seen_q[0]);
@@ -542,10 +554,10 @@ always_comb begin
     `BN_FV_INV(dut.u_wr_cpl.pub_q == (c_we_q != c_pub_q));
     `BN_FV_INV(dut.u_rd_cpl.fetch_idx_q < CH_IDX_W'(CPL_HDR_DEPTH));
     `BN_FV_INV(dut.u_rd_cpl.head_idx_q < CH_IDX_W'(CPL_HDR_DEPTH));
-    `BN_FV_INV(dut.u_wr_cpl.pub_idx_q < CH_IDX_W'(CPL_HDR_DEPTH));
     `BN_FV_INV(dut.u_wr_cpl.hdr_idx_q ==
             cpl_slot(dut.u_rd_cpl.fetch_idx_q, c_we_q - c_fetch_q));
     if (dut.u_wr_cpl.pub_q) begin
+      `BN_FV_INV(dut.u_wr_cpl.pub_idx_q < CH_IDX_W'(CPL_HDR_DEPTH));
       `BN_FV_INV(cpl_slot(dut.u_wr_cpl.pub_idx_q, GW'(1)) == dut.u_wr_cpl.hdr_idx_q);
     end
     `BN_FV_INV(dut.u_wr_cpl.hdr_rel_q == CH_CW'(c_rs_q[2]));
