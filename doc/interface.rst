@@ -1361,11 +1361,6 @@ for at least two cycles of ``y_clk``. From then on, y treats x as down (its
 requesters' reads outstanding on y's link are orphaned) and y's crossing
 halves act as if x's reset had just asserted. A read half finishes the TLP it
 has started and starts no other, and both halves wait for a new handshake.
-At the two edges before that, y's halves still act on x's state from before
-its reset, and a half can enter RUN on it. It stops again at its next boundary
-once the reset shows, and the handshake that follows can end on a READY of
-x's half that came before y's half stopped. This is a known weakness of the
-synchronized catch.
 
 The read half in y's domain enters its held state only at a TLP boundary, once
 it has handed the TLP from x that it had started to y's transmit unit, and

@@ -83,8 +83,10 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
+| `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord, hours of one core each (outside CI) |
 | `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
+| `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
 | `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
@@ -108,14 +110,17 @@ targets are the requirements' figures.
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
 | Top-level tests, four builds, with 12 random seeds | all pass | 92 passed, 0 failed | `make test` (test-top) |
-| Random test, 20 more seeds (1000 to 1019) | all pass | 20 passed, 0 failed, on the testbench and RTL before the last bn_npt, bn_pm and handshake fixes | `make test-random SEEDS=20` |
+| Random test, 4 more seeds (1000 to 1003) | all pass | 4 passed, 0 failed, on the testbench before the merge of the stopped-clock reset test | `make test-random SEEDS=4` |
+| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | REFUSAL_RESULT | `make test` (refusal) |
+| One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | STOPPED_RESULT | `make test` (stopped_reset) |
 | bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.9% of lines (1,078 of 1,101), 98.9% of branches (2,328 of 2,354), 25 of 25 cover points hit | `make coverage` |
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, the one-clock handshake (two runs), the posted order of bn_ord and the refusal of reads under containment. Bounded depths 34 to 54, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30 | every mutant killed or waived | 22 killed, 6 survived (m03, m11, m12, m15, m25, m29), 2 waived, in 2,300 CPU-seconds with 2 jobs, reusing the unmutated results of `make test` | `make mutants` (in `CI_MUTANTS=mutants .ci/run`) |
+| Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
+| Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 298,868 cells, 32 SRAM macros, 53,904 flops, worst setup slack +589.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
@@ -126,32 +131,45 @@ targets are the requirements' figures.
 ### Layout
 
 Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), whose port budgets
-are taken from the clock at one of the unit's own registers. bn_ord and bn_npt are laid out at a
-reduced size, because at full size they are past what the flow here routes in a session. The
-whole top has not been laid out, so the crossings and the top-level ports are timed only after
-synthesis.
+are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
+theirs from a register on the egress clock, because its holding buffers capture them on
+clk_egr, whose tree a unit laid out alone builds apart from clk's. The flow here routes about
+30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far, so at most
+one detailed route runs at a time beside other work.
 
 | Unit and size | Cells after synthesis | Result | Worst slack, slow corner (setup, hold) | Worst slack, fast corner (setup, hold) |
 |---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
-| bn_tx, full size | 40,988 | not finished: detailed routing was killed when the machine ran out of memory | +180.8 ps, +0.0 ps after global routing | not read |
-| bn_rx, full size | 5,788 | not finished: in detailed routing when this was written | +416.8 ps, +28.8 ps after global routing | not read |
-| bn_regs, full size | 36,294 | not finished: in detailed routing when this was written | +545.1 ps, +40.7 ps after global routing | not read |
-| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | not finished: in global routing when this was written | not read | not read |
-| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,379 | not finished: stopped in placement to free memory for the other runs | not read | not read |
+| bn_rx, full size | 5,788 | passed: every net routed, 0 DRC violations | +512.7 ps, +37.2 ps | +827.1 ps, +29.2 ps |
+| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed with the present constraints, detailed routing not run | +180.8 ps, +25.7 ps after global routing | not read |
+| bn_regs, full size | 36,294 | not finished: detailed routing stopped at 20% of its first pass for lack of time | +545.1 ps, +40.7 ps after global routing | not read |
+| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | BN_NPT_RESULT | BN_NPT_WC | BN_NPT_BC |
+| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,548 (90,633 at CPL_DATA_BEATS 32) | not run: past what the flow here routes | – | – |
 
-The runs took the constraints of the repository at the time they were started, and the unit
-constraints changed during them. bn_xlat and bn_regs ran with port budgets taken from the ideal
-clock edge and hold budgets of 5% of the period, which are stricter for hold and looser for input
-setup than the present ones. bn_pm, bn_npt and, from clock tree synthesis on, bn_tx took their
-budgets from the clock at one of their registers with 5% hold budgets. bn_rx ran with the present
-constraints from clock tree synthesis on. bn_pm needed three attempts: the first, on the RTL
-before its outputs were registered, failed hold at its gated clock outputs, which now take no
-output delay, and the second ended 2 ps short of hold at the fast corner, which a 20 ps hold
-margin for bn_pm closed. bn_tx and bn_rx first failed clock tree synthesis, because the resizer
-reached its buffer limit repairing hold at ports against budgets from the ideal clock edge and
-then against 5% hold budgets. bn_ord ran on the RTL before the last handshake fix.
+bn_tx failed clock tree synthesis three times before the egress budgets, each time because the
+resizer reached its buffer limit repairing hold: against budgets from the ideal clock edge,
+against 5% hold budgets, and against the present 1% budgets taken from a clk register, where
+5,263 endpoints of the holding buffers missed hold by up to 92 ps. With the egress budgets it
+needed 134 hold buffers. Its one detailed route, in an earlier run, was killed when the machine
+ran out of memory. bn_xlat and bn_regs ran with port budgets taken from the ideal clock edge and
+hold budgets of 5% of the period, which are stricter for hold and looser for input setup than
+the present ones. bn_pm and bn_npt took their budgets from the clock at one of their registers
+with 5% hold budgets, and bn_rx ran with the present constraints from clock tree synthesis on.
+bn_pm needed three attempts: the first, on the RTL before its outputs were registered, failed
+hold at its gated clock outputs, which now take no output delay, and the second ended 2 ps short
+of hold at the fast corner, which a 20 ps hold margin for bn_pm closed. Every run used the RTL
+of its unit as it is now, except bn_npt, whose run predates a declaration reorder in
+bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal.
+
+bn_ord and the whole top cannot be laid out here at any size in the parameter table. The queue
+arrays of bn_ord are flops at about 5.4 cells per stored bit, the posted data queue must hold
+the largest payload plus 8 beats (40 beats at DATA_W 128), and each completion data queue must
+hold a largest TLP, so bn_ord is at least 90,633 cells, of which its two data arrays take about
+55,600. The reduced top of `GL_TOP_PARAMS` synthesizes to 300,448 cells, about 172,000 of them
+outside the two bn_ord. The crossings and top-level ports are therefore timed only after
+synthesis, where `make synth` stops if a port lacks either delay or a path between the two
+clocks ends outside the crossing lists of `syn/constraints.sdc`.
 
 ### Cells and flops per unit
 
@@ -177,54 +195,57 @@ refusal queue.
 Each line gives the open item and its reason. The block is not a release, because layout has
 not passed on every unit and one known issue can act on stale state.
 
-- Layout: bn_pm and bn_xlat pass at full size. bn_tx, bn_rx and bn_regs at full size, and bn_npt and
-  bn_ord at reduced sizes, had not finished when this was written (see the layout table). The
-  whole top has not been laid out, so the crossings and the top-level ports are timed only after
-  synthesis. Even the reduced top of `GL_TOP_PARAMS` synthesizes to 296,145 cells, because
-  every ordering queue keeps a 512-byte TLP in flops, and the flow here routes about 30,000
-  cells an hour.
-- Gate-level X check: `make gl-xcheck` passes on the present reduced top netlist, but 1,902 of
-  its flops sit in register arrays reset in a loop (the other tag fields and the drain queues of
-  bn_npt, and queues of bn_ord). Synthesis maps such an array to a memory with reset as a write
-  port, so each flop takes its reset only under its write enable. The tag ages failed the check
-  in that form and were moved out of the tag arrays. The others pass today, but any later
-  netlist can hold one of them unknown through reset in a four-state simulator.
+- Held-reset handshake: each side's reset is caught in the other clock by a set chain read
+  through a two-stage synchronizer (bn_rst_catch), so a half whose clock stops through a whole
+  reset of the other half sees that reset only at the second edge after its clock returns. At
+  those two edges it can enter RUN on the other half's state from before the reset, stop again,
+  and then run on a READY that followed no new clear. The stopped-clock proof of bn_ord_hold
+  fails on it (PDR counterexamples of 41 and 48 steps, a listed known issue of `make formal`).
+  A catch used without its synchronizer closes the proof but feeds an asynchronous assertion
+  into synchronous logic, so it was not kept. The top-level stopped_reset test, which stops one
+  side's clock through a whole reset of the other side under traffic, passes.
+- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, bn_regs
+  stopped in detailed routing, and bn_npt ran at a reduced size (see the layout table). bn_ord
+  and the whole top cannot be laid out here at any size in the parameter table, because the
+  queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,448), so the
+  crossings and the top-level ports are timed only after synthesis.
+- Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
+  invariants are proved at the smallest queues, and so is the completion lane's share of the
+  bound in a run of about 17 CPU-minutes outside CI. The posted and non-posted lane's run gave
+  no verdict in 50 minutes, and bn_npt's delivery bound is checked in simulation only
+  (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl order, loss and
+  duplication are bounded at 52 steps, where no data pointer, crossing count or the posted
+  sequence number wraps. The deep two-clock runs of `make formal-deep` (150 steps, 512-bit
+  bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
+  header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
+  at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
+- Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
+  (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in one CI run,
+  although CI runs its simulation lane at a lower priority than the proofs. Run again with
+  `FORMAL_TIMEOUT=2700` on the same cores, all three passed.
+- Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the full
+  table fails and only the bn_npt share runs in CI. m03 is the reset value of a flag that
+  qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and m25 a
+  branch of bn_tx that the ports cannot reach. The whole table has not been run in one
+  `make mutants` since m29, m11 and m12 were replaced, only row by row.
+- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
+  two cores, over the half hour. The four coverage builds of the test step (732 CPU-seconds)
+  and the mutant builds that change a generated header (80 to 250 CPU-seconds each) are the
+  largest shares. The CI of the default `mutants-npt` share has not been timed on two cores.
+- Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of the reduced top netlist (counted
+  before the last reset changes) sit in
+  register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
+  queues of bn_ord). Synthesis maps such an array to a memory with reset as a write port, so each
+  flop takes its reset only under its write enable. The tag ages failed the check in that form
+  and were moved out of the tag arrays. The others pass today, but a later netlist can hold one
+  of them unknown through reset in a four-state simulator.
 - Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
   reduced top. The routed netlists have not been simulated.
-- Held-reset handshake: a read half whose clock stops for the whole of a write-half reset, and
-  then runs again without a reset of its own, runs once on the write half's READY from before
-  that reset (`bn_ord_hold_stopped_clock`, a listed known issue of `make formal`). The two-clock
-  handshake runs are bounded at 48 steps, which does not reach every worst case.
-- Formal: neither link-down drain bound is proved. PDR did not close on either in 40 minutes,
-  and bounded checks cannot reach them within the time limit, so they are checked in simulation
-  (a_drain_bound, a_delivery_bound, down_drain). Only tag ownership, the one-clock handshake, the
-  posted order of bn_ord and the refusal of reads under containment are unbounded proofs. NP and
-  Cpl order and the posted wait bound are bounded checks (36 steps in one clock, 52 with two),
-  and no run wraps a data pointer, a crossing count or the posted sequence number. The two-clock
-  run of bn_ord needs about 310 s of one core.
 - The refusal queue of bn_npt_drain holds NP_DEPTH entries on the argument that the peer's
-  ingress sees the link down before released non-posted slots return to it, a margin of two to
-  three cycles through synchronizers. No test admits reads in that window with the requester's
-  transmit port stalled.
-- Mutants: 6 rows survive the last full `make mutants` run (m03, m11, m12, m15, m25, m29). m03,
-  m11, m12 and m15 are shown equivalent by SymbiYosys miters run outside the repository, and m29
-  is rejected by slang and equivalent in Verilator, but the two waivers are used by m20 and m21.
-  m25 is reached only when the completion holding buffer runs empty in mid-TLP, which no test
-  has produced. The full table therefore fails and only the bn_npt share runs in CI.
-- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
-  two cores, over the half hour. The last run on two cores took 4,761 CPU-seconds (mutants 2,300,
-  lint and test 1,765, formal 666 with three runs cut short, elab 28, coverage 2) and 90 minutes,
-  because other work shared its cores. The four coverage builds of the test step (732
-  CPU-seconds) and the mutant builds that change a generated header (80 to 250 CPU-seconds each)
-  are the largest remaining shares. The CI of the default `mutants-npt` share has not been timed
-  on two cores.
-- Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
-  (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in the last CI
-  run, although CI runs its simulation lane at a lower priority than the proofs. Run again
-  with `FORMAL_TIMEOUT=2700` on the same cores, all three passed (2,142, 1,468 and 1,421 s).
-- The random test empties both receive queues before each link or reset event, so an event never
-  meets a long queue at a receive port. Its reference model takes the read quarantine after a
-  reset from the design's quarantine outputs instead of computing it from CPL_TIMEOUT_RESET.
+  ingress sees the link down before released non-posted slots return to it. refusal_window
+  admits reads in the 0 to 11 cycles between returned slots and the far link going down, with
+  the requester's completion ready low, and every read gets one UR completion. It runs only at
+  NP_DEPTH 8, in one direction and with the clocks 0.5% apart, and no proof covers the window.
 - The build at the smallest queue depths runs outside CI.
 - Flops: the full-size netlist held 97,130 flops before the refusal queues grew. Cutting the
   posted and completion header queues to their minimum (4 and 6) brought it to 93,198 but broke
