@@ -59,12 +59,13 @@ proc bn_crossing_cells {patterns} {
 
 # Receivers on side A: the peer's state and configuration, the released and sent counts
 # of the A-to-B queues, and the published counts and array reads of the B-to-A queues
+# The reset catches of the held-reset handshakes take the same reset on the same clock as
+# u_catch_rst_to_a and u_catch_rst_to_b, and synthesis merges them into those. If it did not,
+# the crossing check of make synth would name their paths.
 set crossing_a [bn_crossing_cells {
   u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
-  u_ord_ab.u_hold_wr.u_catch_peer_rst.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
-  u_ord_ba.u_hold_rd.u_catch_peer_rst.*
   u_ord_ba.*_array.rdata*
 }]
 
@@ -72,9 +73,7 @@ set crossing_a [bn_crossing_cells {
 set crossing_b [bn_crossing_cells {
   u_sync_to_b.* u_sync_cfg_to_b.* u_catch_rst_to_b.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
-  u_ord_ba.u_hold_wr.u_catch_peer_rst.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
-  u_ord_ab.u_hold_rd.u_catch_peer_rst.*
   u_ord_ab.*_array.rdata*
 }]
 
