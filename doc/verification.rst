@@ -253,7 +253,7 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 900 seconds. The bn_ord harness has 4 posted header
+time, each limited to 1,800 seconds. The bn_ord harness has 4 posted header
 slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
 completion header slots. The last two are below the minimum of the parameter
 table, which the RTL accepts, so the non-posted and completion pointers and
@@ -799,7 +799,7 @@ Continuous integration
 ``.ci/run`` runs two lanes side by side. The simulation lane runs lint and
 test, then coverage, then the mutant share, and the proof lane runs elab and
 then formal. The simulation lane runs five nice levels down, so that the
-formal runs keep their pace within their 900 s wall-clock limit. Each lane
+formal runs keep their pace within their wall-clock limit (then 900 s, now 1,800 s). Each lane
 stops at its first failed step, and the run fails if either lane does. Every
 top-level build prints its wall and CPU time and the CPU time of its
 verilation, every simulation and mutant row prints its own, and ``.ci/run``

@@ -1,9 +1,9 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
-# The two-clock run of bn_ord needs about 310 s of one core, so each run gets 900 s to
-# leave room on a busy machine.
-FORMAL_TIMEOUT ?= 900
+# The two-clock run of bn_ord needs about 400 s of one core and took 812 s of wall clock in
+# CI beside other work, so each run gets 1,800 s.
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
 FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
