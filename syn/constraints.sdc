@@ -59,9 +59,6 @@ proc bn_crossing_cells {patterns} {
 
 # Receivers on side A: the peer's state and configuration, the released and sent counts
 # of the A-to-B queues, and the published counts and array reads of the B-to-A queues
-# The reset catches of the held-reset handshakes take the same reset on the same clock as
-# u_catch_rst_to_a and u_catch_rst_to_b, and synthesis merges them into those. If it did not,
-# the crossing check of make synth would name their paths.
 set crossing_a [bn_crossing_cells {
   u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
@@ -76,6 +73,17 @@ set crossing_b [bn_crossing_cells {
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
   u_ord_ab.*_array.rdata*
 }]
+
+# Add the reset catches of the held-reset handshakes
+# They take the same reset on the same clock as u_catch_rst_to_a and u_catch_rst_to_b, and
+# synthesis merges some of them into those, so a pattern here may match no register. The
+# crossing check of make synth still names any crossing path that ends outside the lists.
+set crossing_a [concat $crossing_a [get_cells -quiet {
+  u_ord_ab.u_hold_wr.u_catch_peer_rst.* u_ord_ba.u_hold_rd.u_catch_peer_rst.*
+}]]
+set crossing_b [concat $crossing_b [get_cells -quiet {
+  u_ord_ba.u_hold_wr.u_catch_peer_rst.* u_ord_ab.u_hold_rd.u_catch_peer_rst.*
+}]]
 
 # Clock domain crossings
 # The clocks come from separate controllers with no fixed phase. Every path between them

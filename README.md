@@ -109,22 +109,22 @@ targets are the requirements' figures.
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, four builds, with 12 random seeds | all pass | 92 passed, 0 failed | `make test` (test-top) |
+| Top-level tests, four builds, with 12 random seeds | all pass | 95 passed, 0 failed | `make test` (test-top) |
 | Random test, 4 more seeds (1000 to 1003) | all pass | 4 passed, 0 failed, on the testbench before the merge of the stopped-clock reset test | `make test-random SEEDS=4` |
-| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | REFUSAL_RESULT | `make test` (refusal) |
-| One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | STOPPED_RESULT | `make test` (stopped_reset) |
+| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | passed, 722 TLPs and reports matched, 481 checks, 0 scoreboard errors | `make test` (refusal) |
+| One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | passed on the default and small builds, 121 checks each, 0 scoreboard errors | `make test` (stopped_reset) |
 | bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.9% of lines (1,078 of 1,101), 98.9% of branches (2,328 of 2,354), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, the one-clock handshake (two runs), the posted order of bn_ord and the refusal of reads under containment. Bounded depths 34 to 54, covers at 26 to 40 | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.2% of lines (1,126 of 1,147), 99.0% of branches (2,357 of 2,382), 25 of 25 cover points hit | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 22 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | netlist for the gate-level runs | 298,868 cells, 32 SRAM macros, 53,904 flops, worst setup slack +589.5 ps at the slow corner before placement | `make synth TOP_PARAMS=...` |
-| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations (not compared with an RTL run at the same sizes) | `make gl-test` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 300,045 cells, 32 SRAM macros, 53,908 flops, worst setup slack +564.9 ps at the slow corner before placement, 720 crossing endpoints each way all under their exceptions | `make synth TOP_PARAMS=...` |
+| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, on the netlist before the reset catch and the reset cleanup of the read-half output stages (not compared with an RTL run at the same sizes) | `make gl-test` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles | `make gl-xcheck` |
 | Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
 
@@ -144,7 +144,7 @@ one detailed route runs at a time beside other work.
 | bn_rx, full size | 5,788 | passed: every net routed, 0 DRC violations | +512.7 ps, +37.2 ps | +827.1 ps, +29.2 ps |
 | bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed with the present constraints, detailed routing not run | +180.8 ps, +25.7 ps after global routing | not read |
 | bn_regs, full size | 36,294 | not finished: detailed routing stopped at 20% of its first pass for lack of time | +545.1 ps, +40.7 ps after global routing | not read |
-| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | BN_NPT_RESULT | BN_NPT_WC | BN_NPT_BC |
+| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | failed by 0.9 ps: every net routed and 0 DRC violations, but three err outputs miss hold at the fast corner against the 5% hold budget it ran with | +206.5 ps, +95.9 ps | +707.6 ps, −0.9 ps (total −2.2 ps) |
 | bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,548 (90,633 at CPL_DATA_BEATS 32) | not run: past what the flow here routes | – | – |
 
 bn_tx failed clock tree synthesis three times before the egress budgets, each time because the
@@ -166,7 +166,7 @@ bn_ord and the whole top cannot be laid out here at any size in the parameter ta
 arrays of bn_ord are flops at about 5.4 cells per stored bit, the posted data queue must hold
 the largest payload plus 8 beats (40 beats at DATA_W 128), and each completion data queue must
 hold a largest TLP, so bn_ord is at least 90,633 cells, of which its two data arrays take about
-55,600. The reduced top of `GL_TOP_PARAMS` synthesizes to 300,448 cells, about 172,000 of them
+55,600. The reduced top of `GL_TOP_PARAMS` synthesizes to 300,045 cells, about 172,000 of them
 outside the two bn_ord. The crossings and top-level ports are therefore timed only after
 synthesis, where `make synth` stops if a port lacks either delay or a path between the two
 clocks ends outside the crossing lists of `syn/constraints.sdc`.
@@ -204,10 +204,13 @@ not passed on every unit and one known issue can act on stale state.
   A catch used without its synchronizer closes the proof but feeds an asynchronous assertion
   into synchronous logic, so it was not kept. The top-level stopped_reset test, which stops one
   side's clock through a whole reset of the other side under traffic, passes.
-- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, bn_regs
-  stopped in detailed routing, and bn_npt ran at a reduced size (see the layout table). bn_ord
+- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing and bn_regs
+  stopped in detailed routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps
+  at three err outputs at the fast corner, against the 5% output hold budget of the constraints
+  it started with. The present constraints owe 1% there, and bn_npt has not been run again with
+  them (see the layout table). bn_ord
   and the whole top cannot be laid out here at any size in the parameter table, because the
-  queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,448), so the
+  queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,045), so the
   crossings and the top-level ports are timed only after synthesis.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
   invariants are proved at the smallest queues, and so is the completion lane's share of the
@@ -219,10 +222,10 @@ not passed on every unit and one known issue can act on stale state.
   bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
   header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
   at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
-- Formal time limit: a formal run has 900 s of wall clock. On two cores shared with other work
-  (load average 23 to 35), bn_ord two_clock, order and stopped_clock reached it in one CI run,
-  although CI runs its simulation lane at a lower priority than the proofs. Run again with
-  `FORMAL_TIMEOUT=2700` on the same cores, all three passed.
+- Formal time limit: a formal run has 1,800 s of wall clock. With the former 900 s, on two
+  cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
+  stopped_clock reached the limit in one CI run, and passed when run again with
+  `FORMAL_TIMEOUT=2700`. In the last CI run on eight cores beside a layout, two_clock took 812 s.
 - Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the full
   table fails and only the bn_npt share runs in CI. m03 is the reset value of a flag that
   qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and m25 a
