@@ -627,6 +627,18 @@ The two unhit user points are copies of c_cbuf_full, one in a top-level
 parameter set and one in a bn_npt unit build. The point is hit in the other
 builds, which is what the cover point check counts.
 
+Synthesis checks
+================
+
+``make synth`` times the synthesized netlist at the slow corner before
+placement. On the top it first checks the constraints: every port must have a
+minimum and a maximum delay, no endpoint may be unconstrained, and every path
+between ``clk_a`` and ``clk_b`` must end at a crossing register under its
+maximum delay. The run fails otherwise and names each path. On the reduced top
+of ``GL_TOP_PARAMS`` it found 720 crossing endpoints each way, all under their
+exceptions, once the reset catches of the held-reset handshakes that synthesis
+does not merge into the top's own catches were added to the lists.
+
 Gate-level runs
 ===============
 
