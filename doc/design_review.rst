@@ -10,8 +10,9 @@ it. A second review of the changed plan found the cases R-1 to R-6. The
 cases L-1 and L-2 were found later, while the held reset of the crossings was
 proved and built, and the cases T-1 to T-5 were found by top-level tests
 written from the specification and by the timing constraints. The cases P-1
-to P-4 were found later by proofs, unit tests and the random test. The design
-was changed to fix each of them. The Bernina-NTB interface specification
+to P-5 were found later by proofs, unit tests, the random test and the
+stopped-clock reset test. The design was changed to fix each of them, and P-4
+is fixed only in part. The Bernina-NTB interface specification
 describes the design as fixed.
 
 The last column names the make target and the test or proof task that runs
@@ -349,3 +350,15 @@ that no test reaches yet is marked as not yet covered.
        stopped-clock proof fails on it and is listed as a known issue.
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
        recover_rd
+   * - P-5
+     - Side A's clock stops, and side B is reset from start to end while
+       it is stopped. A saw B's reset only through a synchronizer sample,
+       which a stopped clock never takes, so B's reads outstanding on A's
+       link were not orphaned, and after A's clock returned their
+       completions reached B under tags from before its reset.
+     - Stale state
+     - Each side's reset reaches the other side through bn_rst_catch,
+       whose set chain holds a reset that began and ended while the clock
+       was stopped until the clock returns. Every unit of the other side
+       sees it through one synchronous signal, so the reads are orphaned.
+     - make test-top: stopped_reset
