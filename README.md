@@ -234,9 +234,9 @@ not passed on every unit and one known issue can act on stale state.
 - CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
   two cores, over the half hour. The four coverage builds of the test step (732 CPU-seconds)
   and the mutant builds that change a generated header (80 to 250 CPU-seconds each) are the
-  largest shares. The CI of the default `mutants-npt` share took 776 s and 4,339 CPU-seconds on eight
-  otherwise idle cores, so it needs at least 36 minutes on two cores as well; it has not been
-  run on two cores.
+  largest shares. The CI of the default `mutants-npt` share took 776 s and 4,339 CPU-seconds
+  on eight otherwise idle cores, which is at least 36 minutes on two cores. It has not been run
+  on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of the reduced top netlist (counted
   before the last reset changes) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
