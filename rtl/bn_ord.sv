@@ -552,7 +552,8 @@ module bn_ord
 
   bn_rf_2c #(
       .DEPTH(P_DATA_BEATS),
-      .WIDTH(DATA_W)
+      .WIDTH(DATA_W),
+      .MACRO(1'b1)
   ) u_p_data_array (
       .wclk (wr_clk_ing),
       .we   (p_data_we),
@@ -622,7 +623,8 @@ module bn_ord
 
   bn_rf_2c #(
       .DEPTH(CPL_DATA_BEATS),
-      .WIDTH(DATA_W)
+      .WIDTH(DATA_W),
+      .MACRO(1'b1)
   ) u_cpl_data_array (
       .wclk (wr_clk_egr),
       .we   (cpl_data_we),

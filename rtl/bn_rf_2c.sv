@@ -1,9 +1,10 @@
-// Dual-clock flop array
+// Dual-clock register file
 
 module bn_rf_2c #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned WIDTH = 512,
-    parameter int unsigned MAX_BITS = 4096
+    parameter int unsigned MAX_BITS = 4096,
+    parameter bit MACRO = 1'b0
 ) (
     input  logic                     wclk,
     input  logic                     we,
@@ -15,29 +16,66 @@ module bn_rf_2c #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  // Slice the width so that no array exceeds MAX_BITS and none maps to a macro
-  localparam int unsigned SLICE_W = (MAX_BITS / DEPTH < WIDTH) ? MAX_BITS / DEPTH : WIDTH;
-  localparam int unsigned NUM_SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+  // Shape of fakeregfile_64x64
+  localparam int unsigned MACRO_DEPTH = 64;
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam bit MACRO_FITS = MACRO && DEPTH <= MACRO_DEPTH && WIDTH % MACRO_W == 0;
 
-  initial begin
-    if (MAX_BITS / DEPTH == 0) $error("bn_rf_2c: DEPTH %0d exceeds MAX_BITS", DEPTH);
-  end
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = MACRO_FITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
-    localparam int unsigned LO = slice * SLICE_W;
-    localparam int unsigned W = (LO + SLICE_W > WIDTH) ? WIDTH - LO : SLICE_W;
+  if (USE_MACRO) begin : g_macro
+    logic [MACRO_ADDR_W-1:0] macro_waddr;
+    logic [MACRO_ADDR_W-1:0] macro_raddr;
 
-    logic [W-1:0] mem[DEPTH];
+    // Words past DEPTH stay idle
+    assign macro_waddr = MACRO_ADDR_W'(waddr);
+    assign macro_raddr = MACRO_ADDR_W'(raddr);
 
-    always_ff @(posedge wclk) begin
-      if (we) begin
-        mem[waddr] <= wdata[LO+:W];
-      end
+    // Place the macros side by side, each holding one 64-bit lane
+    for (genvar lane = 0; lane < WIDTH / MACRO_W; lane++) begin : g_lane
+      fakeregfile_64x64 u_rf (
+          .wclk     (wclk),
+          .wen_in   (we),
+          .waddr_in (macro_waddr),
+          .wdata_in (wdata[lane*MACRO_W+:MACRO_W]),
+          .wmask_in ({MACRO_W{1'b1}}),
+          .rclk     (rclk),
+          .ren_in   (re),
+          .raddr_in (macro_raddr),
+          .rdata_out(rdata[lane*MACRO_W+:MACRO_W])
+      );
+    end
+  end else begin : g_flops
+    // Slice the width so that no array exceeds MAX_BITS and none maps to a macro
+    localparam int unsigned SLICE_W = (MAX_BITS / DEPTH < WIDTH) ? MAX_BITS / DEPTH : WIDTH;
+    localparam int unsigned NUM_SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
+    initial begin
+      if (MAX_BITS / DEPTH == 0) $error("bn_rf_2c: DEPTH %0d exceeds MAX_BITS", DEPTH);
     end
 
-    always_ff @(posedge rclk) begin
-      if (re) begin
-        rdata[LO+:W] <= mem[raddr];
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      localparam int unsigned LO = slice * SLICE_W;
+      localparam int unsigned W = (LO + SLICE_W > WIDTH) ? WIDTH - LO : SLICE_W;
+
+      logic [W-1:0] mem[DEPTH];
+
+      always_ff @(posedge wclk) begin
+        if (we) begin
+          mem[waddr] <= wdata[LO+:W];
+        end
+      end
+
+      // Hold read data until the next read
+      always_ff @(posedge rclk) begin
+        if (re) begin
+          rdata[LO+:W] <= mem[raddr];
+        end
       end
     end
   end

@@ -20,14 +20,14 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Memory macros behind bn_ram_1p
-BN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32
+# Memory macros behind bn_ram_1p and bn_rf_2c
+BN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(BN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow and fast corners
-# The fakeram Liberty files have one corner only, so the same file serves both.
+# The fakeram and fakeregfile Liberty files have one corner only, so the same file serves both.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

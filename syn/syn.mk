@@ -61,7 +61,7 @@ GL_TOP_PARAMS ?= DATA_W 128 NUM_TAGS 8 NUM_SEGS 4 NUM_RIDS 8 CBUF_BYTES 8192 P_H
 GL_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 GL_BUILD = $(abspath $(BUILD))/gl
 GL_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_MODELS = dv/gl/fakeram7_models.v
+GL_MODELS = dv/gl/fakeram7_models.v dv/gl/fakeregfile_models.v
 GL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GL_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GL_LIBS)/asap7sc7p5t_$(group)_RVT_TT_nldm_2*.lib*))
 # The testbench passes its queue depths to bn_top, so the netlist takes them as parameters too
