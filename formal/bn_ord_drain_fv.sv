@@ -107,6 +107,28 @@ module bn_ord_drain_fv
   assign started = !rst;
   assign boot_step = boot_q - 5'd3;
 
+  // Catch each half's reset in the other half's clock, as bn_top does
+  logic wr_rst_in_rd;
+  logic rd_rst_in_wr;
+  logic wr_rst_held;
+  logic rd_rst_held;
+
+  bn_rst_catch u_catch_rd_rst (
+      .clk          (clk),
+      .rst          (rst),
+      .peer_rst     (rst),
+      .peer_rst_seen(rd_rst_in_wr),
+      .peer_rst_held(rd_rst_held)
+  );
+
+  bn_rst_catch u_catch_wr_rst (
+      .clk          (clk),
+      .rst          (rst),
+      .peer_rst     (rst),
+      .peer_rst_seen(wr_rst_in_rd),
+      .peer_rst_held(wr_rst_held)
+  );
+
   // Interfaces
   bn_cfg_if #(
       .NUM_SEGS(4),
@@ -148,7 +170,8 @@ module bn_ord_drain_fv
   ) dut (
       .wr_clk           (clk),
       .wr_rst           (rst),
-      .wr_peer_rst      (rst),
+      .wr_peer_rst      (rd_rst_in_wr),
+      .wr_rd_rst_held   (rd_rst_held),
       .wr_clk_ing       (clk),
       .wr_clk_egr       (clk),
       .wr_regs_cfg      (wr_cfg),
@@ -160,7 +183,8 @@ module bn_ord_drain_fv
       .wr_egr_req       (wr_egr_req),
       .rd_clk           (clk),
       .rd_rst           (rst),
-      .rd_peer_rst      (rst),
+      .rd_peer_rst      (wr_rst_in_rd),
+      .rd_wr_rst_held   (wr_rst_held),
       .rd_clk_egr       (clk),
       .rd_cred          (rd_cred),
       .rd_cfg           (rd_cfg),

@@ -152,15 +152,17 @@ always_comb begin
     `BN_FV_INV(dut.wr_state == STOP || dut.wr_state == CLEAR);
     `BN_FV_INV(dut.rd_state == STOP || dut.rd_state == CLEAR);
     `BN_FV_INV(boot_q == 5'd1 || (dut.wr_state == STOP && dut.rd_state == STOP));
-    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[0] == RUN);
-    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[1] == RUN);
-    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == RUN);
-    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[1] == RUN);
+    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[0] == {1'b1, RUN});
+    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[1] == {1'b1, RUN});
+    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == {1'b1, RUN});
+    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[1] == {1'b1, RUN});
+    `BN_FV_INV(dut.u_hold_wr.unseen_q && dut.u_hold_rd.unseen_q);
+    `BN_FV_INV(dut.u_hold_wr.settle_q == '0 && dut.u_hold_rd.settle_q == '0);
     `BN_FV_INV(dut.u_hold_wr.drain_q == '0 && dut.u_hold_rd.drain_q == '0);
-    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q == 2'b11);
-    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q == 2'b11);
-    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] && dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1]);
-    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] && dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1]);
+    `BN_FV_INV(u_catch_rd_rst.u_catch.chain_q == 3'b111);
+    `BN_FV_INV(u_catch_wr_rst.u_catch.chain_q == 3'b111);
+    `BN_FV_INV(u_catch_rd_rst.u_sync.stage_q[0] && u_catch_rd_rst.u_sync.stage_q[1]);
+    `BN_FV_INV(u_catch_wr_rst.u_sync.stage_q[0] && u_catch_wr_rst.u_sync.stage_q[1]);
   end
 end
 
@@ -169,18 +171,21 @@ end
 always_comb begin
   if (CHECKS[0] && started) begin
     `BN_FV_INV(both_ran_q == (boot_step >= 5'(BOOT_RUN)));
-    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q ==
-            ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
-    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q ==
-            ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
-    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
-    `BN_FV_INV(dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
-    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
-    `BN_FV_INV(dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
-    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[0] == rd_state_seen_q[0]);
-    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[1] == rd_state_seen_q[1]);
-    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == wr_state_seen_q[0]);
-    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[1] == wr_state_seen_q[1]);
+    `BN_FV_INV(u_catch_rd_rst.u_catch.chain_q == ((boot_step == 5'd0) ? 3'b111 :
+            (boot_step == 5'd1) ? 3'b110 : (boot_step == 5'd2) ? 3'b100 : 3'b000));
+    `BN_FV_INV(u_catch_wr_rst.u_catch.chain_q == ((boot_step == 5'd0) ? 3'b111 :
+            (boot_step == 5'd1) ? 3'b110 : (boot_step == 5'd2) ? 3'b100 : 3'b000));
+    `BN_FV_INV(u_catch_rd_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd3));
+    `BN_FV_INV(u_catch_rd_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd4));
+    `BN_FV_INV(u_catch_wr_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd3));
+    `BN_FV_INV(u_catch_wr_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd4));
+    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[0] == {1'(boot_step <= 5'd3), rd_state_seen_q[0]});
+    `BN_FV_INV(dut.u_hold_wr.u_sync_peer.stage_q[1] == {1'(boot_step <= 5'd4), rd_state_seen_q[1]});
+    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[0] == {1'(boot_step <= 5'd3), wr_state_seen_q[0]});
+    `BN_FV_INV(dut.u_hold_rd.u_sync_peer.stage_q[1] == {1'(boot_step <= 5'd4), wr_state_seen_q[1]});
+    `BN_FV_INV(dut.u_hold_wr.unseen_q == (boot_step <= 5'd2) && dut.u_hold_rd.unseen_q == (boot_step <= 5'd2));
+    `BN_FV_INV(dut.u_hold_wr.settle_q == ((boot_step < 5'd2) ? 2'(boot_step) : 2'd2));
+    `BN_FV_INV(dut.u_hold_rd.settle_q == ((boot_step < 5'd2) ? 2'(boot_step) : 2'd2));
     `BN_FV_INV(dut.wr_state == wr_boot_state && dut.rd_state == rd_boot_state);
     `BN_FV_INV(wr_state_seen_q[0] == ((boot_step < 5'd1) ? RUN : boot_state(1'b0, boot_step - 5'd1)));
     `BN_FV_INV(wr_state_seen_q[1] == ((boot_step < 5'd2) ? RUN : boot_state(1'b0, boot_step - 5'd2)));

@@ -86,6 +86,28 @@ module bn_ord_fv
   assign wr_rst = (wr_start_q != 2'd3) || (HOLD && any_wr_reset);
   assign rd_rst = (rd_start_q != 2'd3) || (HOLD && any_rd_reset);
 
+  // Catch each half's reset in the other clock, as bn_top does
+  logic wr_rst_in_rd;
+  logic rd_rst_in_wr;
+  logic wr_rst_held;
+  logic rd_rst_held;
+
+  bn_rst_catch u_catch_rd_rst (
+      .clk          (wr_clk),
+      .rst          (wr_rst),
+      .peer_rst     (rd_rst),
+      .peer_rst_seen(rd_rst_in_wr),
+      .peer_rst_held(rd_rst_held)
+  );
+
+  bn_rst_catch u_catch_wr_rst (
+      .clk          (rd_clk),
+      .rst          (rd_rst),
+      .peer_rst     (wr_rst),
+      .peer_rst_seen(wr_rst_in_rd),
+      .peer_rst_held(wr_rst_held)
+  );
+
   // Interfaces
   bn_cfg_if #(
       .NUM_SEGS(4),
@@ -131,7 +153,8 @@ module bn_ord_fv
   ) dut (
       .wr_clk           (wr_clk),
       .wr_rst           (wr_rst),
-      .wr_peer_rst      (rd_rst),
+      .wr_peer_rst      (rd_rst_in_wr),
+      .wr_rd_rst_held   (rd_rst_held),
       .wr_clk_ing       (wr_clk),
       .wr_clk_egr       (wr_clk),
       .wr_regs_cfg      (wr_cfg),
@@ -143,7 +166,8 @@ module bn_ord_fv
       .wr_egr_req       (wr_egr_req),
       .rd_clk           (rd_clk),
       .rd_rst           (rd_rst),
-      .rd_peer_rst      (wr_rst),
+      .rd_peer_rst      (wr_rst_in_rd),
+      .rd_wr_rst_held   (wr_rst_held),
       .rd_clk_egr       (rd_clk),
       .rd_cred          (rd_cred),
       .rd_cfg           (rd_cfg),
@@ -928,14 +952,22 @@ module bn_ord_fv
     // cycles back, and the crossing synchronizers against the ghost counts
     always_comb begin
       if (FULL && started) begin
-        assert (dut.u_hold_wr.u_catch_peer_rst.u_catch.chain_q ==
-                ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
-        assert (dut.u_hold_rd.u_catch_peer_rst.u_catch.chain_q ==
-                ((boot_step == 5'd0) ? 2'b11 : (boot_step == 5'd1) ? 2'b10 : 2'b00));
-        assert (dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
-        assert (dut.u_hold_wr.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
-        assert (dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd2));
-        assert (dut.u_hold_rd.u_catch_peer_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd3));
+        assert (u_catch_rd_rst.u_catch.chain_q == ((boot_step == 5'd0) ? 3'b111 :
+                (boot_step == 5'd1) ? 3'b110 : (boot_step == 5'd2) ? 3'b100 : 3'b000));
+        assert (u_catch_wr_rst.u_catch.chain_q == ((boot_step == 5'd0) ? 3'b111 :
+                (boot_step == 5'd1) ? 3'b110 : (boot_step == 5'd2) ? 3'b100 : 3'b000));
+        assert (u_catch_rd_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd3));
+        assert (u_catch_rd_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd4));
+        assert (u_catch_wr_rst.u_sync.stage_q[0] == 1'(boot_step <= 5'd3));
+        assert (u_catch_wr_rst.u_sync.stage_q[1] == 1'(boot_step <= 5'd4));
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[0][2] == 1'(boot_step <= 5'd3));
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[1][2] == 1'(boot_step <= 5'd4));
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[0][2] == 1'(boot_step <= 5'd3));
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[1][2] == 1'(boot_step <= 5'd4));
+        assert (dut.u_hold_wr.unseen_q == (boot_step <= 5'd2));
+        assert (dut.u_hold_rd.unseen_q == (boot_step <= 5'd2));
+        assert (dut.u_hold_wr.settle_q == ((boot_step < 5'd2) ? 2'(boot_step) : 2'd2));
+        assert (dut.u_hold_rd.settle_q == ((boot_step < 5'd2) ? 2'(boot_step) : 2'd2));
         assert (rd_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd9) : RUN));
         assert (rd_state_seen_q[1] == ((boot_step >= 5'd2) ? boot_state(boot_step - 5'd2, 5'd9) : RUN));
         assert (wr_state_seen_q[0] == ((boot_step >= 5'd1) ? boot_state(boot_step - 5'd1, 5'd13) : RUN));
@@ -965,10 +997,10 @@ module bn_ord_fv
       assert (wr_start_q == ((boot_q < 5'd3) ? 2'(boot_q) : 2'd3));
       if (started) begin
         assert (both_ran_q == (boot_step >= 5'(BOOT_RUN)));
-        assert (dut.u_hold_wr.u_sync_peer.stage_q[0] == rd_state_seen_q[0]);
-        assert (dut.u_hold_wr.u_sync_peer.stage_q[1] == rd_state_seen_q[1]);
-        assert (dut.u_hold_rd.u_sync_peer.stage_q[0] == wr_state_seen_q[0]);
-        assert (dut.u_hold_rd.u_sync_peer.stage_q[1] == wr_state_seen_q[1]);
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[0][1:0] == rd_state_seen_q[0]);
+        assert (dut.u_hold_wr.u_sync_peer.stage_q[1][1:0] == rd_state_seen_q[1]);
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[0][1:0] == wr_state_seen_q[0]);
+        assert (dut.u_hold_rd.u_sync_peer.stage_q[1][1:0] == wr_state_seen_q[1]);
         assert (dut.wr_state == wr_boot_state && dut.rd_state == rd_boot_state);
         assert (dut.u_hold_wr.drain_q == ((boot_step < 5'd12) ? 4'(boot_step) :
                 (boot_step < 5'(BOOT_RUN)) ? 4'd12 : 4'd0));

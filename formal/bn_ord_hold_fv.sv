@@ -95,22 +95,26 @@ module bn_ord_hold_fv #(
     end
   end
 
-  // Synchronize each half's reset into the other clock, as bn_top does
+  // Catch each half's reset in the other clock, as bn_top does
   logic wr_rst_in_rd;
   logic rd_rst_in_wr;
+  logic wr_rst_held;
+  logic rd_rst_held;
 
   bn_rst_catch u_catch_rd_rst (
       .clk          (wr_clk),
       .rst          (wr_rst),
       .peer_rst     (rd_rst),
-      .peer_rst_seen(rd_rst_in_wr)
+      .peer_rst_seen(rd_rst_in_wr),
+      .peer_rst_held(rd_rst_held)
   );
 
   bn_rst_catch u_catch_wr_rst (
       .clk          (rd_clk),
       .rst          (rd_rst),
       .peer_rst     (wr_rst),
-      .peer_rst_seen(wr_rst_in_rd)
+      .peer_rst_seen(wr_rst_in_rd),
+      .peer_rst_held(wr_rst_held)
   );
 
   // The two halves as bn_ord connects them. The read half's TLP boundary is
@@ -137,7 +141,7 @@ module bn_ord_hold_fv #(
       .boundary      (1'b1),
       .peer_state    (rd_state),
       .peer_rst      (rd_rst_in_wr),
-      .peer_rst_async(rd_rst),
+      .rst_caught    (wr_rst_held),
       .state         (wr_state),
       .run           (wr_run),
       .stopping      (wr_stopping),
@@ -150,7 +154,7 @@ module bn_ord_hold_fv #(
       .boundary      (any_boundary),
       .peer_state    (wr_state),
       .peer_rst      (wr_rst_in_rd),
-      .peer_rst_async(wr_rst),
+      .rst_caught    (rd_rst_held),
       .state         (rd_state),
       .run           (rd_run),
       .stopping      (rd_stopping),

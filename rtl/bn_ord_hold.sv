@@ -8,7 +8,7 @@ module bn_ord_hold #(
     input  logic       boundary,
     input  logic [1:0] peer_state,
     input  logic       peer_rst,
-    input  logic       peer_rst_async,
+    input  logic       rst_caught,
     output logic [1:0] state,
     output logic       run,
     output logic       stopping,
@@ -25,53 +25,78 @@ module bn_ord_hold #(
 
   // One spare count keeps the width legal for a drain of zero
   localparam int unsigned DRAIN_W = $clog2(DRAIN + 2);
+  localparam logic [1:0] SETTLE_CYCLES = 2'd2;
 
   hold_state_e state_q;
   hold_state_e peer;
   logic [1:0] peer_sync;
+  logic caught_sync;
+  logic [1:0] settle_q;
+  logic settled;
+  logic unseen_q;
+  logic peer_also_reset;
+  logic peer_trusted;
   logic [DRAIN_W-1:0] drain_q;
   logic drained;
   logic peer_running;
   logic peer_stopped;
   logic peer_leaving;
   logic peer_in_reset;
-  logic peer_rst_caught;
-  logic peer_reset;
+  logic peer_answers;
   logic counts_idle;
 
-  // Assume the peer still reads the counts while this side is in reset, so
-  // nothing is cleared before its real state has been seen
+  // Assume the peer still reads the counts and has not seen this side's reset
+  // while this side is in reset, so nothing is cleared before its real state
+  // has been seen
   bn_sync #(
-      .WIDTH      (2),
+      .WIDTH      (3),
       .STAGES     (2),
-      .RESET_VALUE(HOLD_RUN)
+      .RESET_VALUE({1'b1, HOLD_RUN})
   ) u_sync_peer (
       .clk (clk),
       .rst (rst),
-      .din (peer_state),
-      .dout(peer_sync)
+      .din ({rst_caught, peer_state}),
+      .dout({caught_sync, peer_sync})
   );
 
-  // Catch the peer's reset even when it starts and ends while this clock is
-  // stopped. It then shows for two cycles after the clock returns, while the
-  // state synchronizer still holds values from before that reset.
-  bn_rst_catch u_catch_peer_rst (
-      .clk          (clk),
-      .rst          (rst),
-      .peer_rst     (peer_rst_async),
-      .peer_rst_seen(peer_rst_caught)
-  );
+  // Count the first cycles out of reset, in which the synchronized peer reset
+  // still shows its reset value
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      settle_q <= '0;
+    end else if (!settled) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
 
-  assign peer_reset = peer_rst || peer_rst_caught;
+  assign settled = (settle_q == SETTLE_CYCLES);
+
+  // Ignore the peer's state after this side's reset until the peer's catch of
+  // that reset has cleared. A peer whose clock stopped acts for two edges on
+  // what it sampled before the stop, and its catch clears only after it has
+  // seen the reset, so none of those steps is taken as an answer. Wait one more
+  // cycle, because the catch and the state cross as separate bits.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      unseen_q <= 1'b1;
+    end else if (!caught_sync || peer_also_reset) begin
+      unseen_q <= 1'b0;
+    end
+  end
+
+  // A peer whose own reset overlapped this one has nothing stale to act on
+  assign peer_also_reset = settled && peer_rst;
+  assign peer_trusted = !unseen_q || peer_also_reset;
 
   assign peer = hold_state_e'(peer_sync);
   assign peer_running = (peer == HOLD_RUN);
   assign peer_stopped = (peer == HOLD_STOP);
   assign peer_in_reset = (peer == HOLD_STOP) || (peer == HOLD_CLEAR);
+  assign peer_answers = peer_in_reset && peer_trusted;
 
   // Stop also on the peer's synchronized reset, because a peer whose clock stops as its reset
   // asserts never shows STOP. Leaving STOP still waits for the peer's own reset states.
-  assign peer_leaving = peer_stopped || peer_reset;
+  assign peer_leaving = peer_stopped || peer_rst;
   assign drained = (drain_q == DRAIN_W'(DRAIN));
 
   // Count the cycles since this half stopped or left its own reset, so work
@@ -91,7 +116,7 @@ module bn_ord_hold #(
   // after a handshake and removes power-up values, which no peer can have read
   // because a peer runs only after seeing this half pass through STOP or CLEAR.
   assign counts_idle = (state_q == HOLD_CLEAR) || (state_q == HOLD_READY);
-  assign clear = ((state_q == HOLD_STOP) && peer_in_reset) || (rst && counts_idle);
+  assign clear = ((state_q == HOLD_STOP) && peer_answers) || (rst && counts_idle);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -111,7 +136,7 @@ module bn_ord_hold #(
         // Leave STOP only on the peer's own reset states, never on a READY or
         // RUN that may be a value left over from before the peer's clock ran
         HOLD_STOP: begin
-          if (peer_in_reset) begin
+          if (peer_answers) begin
             state_q <= HOLD_CLEAR;
           end
         end

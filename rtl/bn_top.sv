@@ -386,6 +386,8 @@ module bn_top
   logic b_down_in_a;
   logic a_rst_in_b;
   logic b_rst_in_a;
+  logic a_rst_held_in_b;
+  logic b_rst_held_in_a;
   logic ab_quarantine_in_a;
   logic ba_quarantine_in_b;
   logic ab_tags_busy_in_a;
@@ -438,19 +440,22 @@ module bn_top
 
   // Catch each side's reset in the other clock. A reset that starts and ends while
   // the other clock is stopped still shows there when it returns, so reads of the
-  // reset side's hosts are orphaned.
+  // reset side's hosts are orphaned. The chain itself goes back to the reset side's
+  // crossing halves, which wait for it to clear before they trust the other halves.
   bn_rst_catch u_catch_rst_to_a (
       .clk          (a_clk),
       .rst          (a_rst),
       .peer_rst     (b_rst),
-      .peer_rst_seen(b_rst_in_a)
+      .peer_rst_seen(b_rst_in_a),
+      .peer_rst_held(b_rst_held_in_a)
   );
 
   bn_rst_catch u_catch_rst_to_b (
       .clk          (b_clk),
       .rst          (b_rst),
       .peer_rst     (a_rst),
-      .peer_rst_seen(a_rst_in_b)
+      .peer_rst_seen(a_rst_in_b),
+      .peer_rst_held(a_rst_held_in_b)
   );
 
   // Treat a side as down while its link is down or its logic is in reset. The reset and the
@@ -743,6 +748,7 @@ module bn_top
       .wr_clk           (a_clk),
       .wr_rst           (a_rst),
       .wr_peer_rst      (b_rst_in_a),
+      .wr_rd_rst_held   (b_rst_held_in_a),
       .wr_clk_ing       (a_clk_ing),
       .wr_clk_egr       (a_clk_egr),
       .wr_regs_cfg      (a_regs_cfg.user),
@@ -755,6 +761,7 @@ module bn_top
       .rd_clk           (b_clk),
       .rd_rst           (b_rst),
       .rd_peer_rst      (a_rst_in_b),
+      .rd_wr_rst_held   (a_rst_held_in_b),
       .rd_clk_egr       (b_clk_egr),
       .rd_cred          (b_cred),
       .rd_cfg           (b_cfg),
@@ -785,6 +792,7 @@ module bn_top
       .wr_clk           (b_clk),
       .wr_rst           (b_rst),
       .wr_peer_rst      (a_rst_in_b),
+      .wr_rd_rst_held   (a_rst_held_in_b),
       .wr_clk_ing       (b_clk_ing),
       .wr_clk_egr       (b_clk_egr),
       .wr_regs_cfg      (b_regs_cfg.user),
@@ -797,6 +805,7 @@ module bn_top
       .rd_clk           (a_clk),
       .rd_rst           (a_rst),
       .rd_peer_rst      (b_rst_in_a),
+      .rd_wr_rst_held   (b_rst_held_in_a),
       .rd_clk_egr       (a_clk_egr),
       .rd_cred          (a_cred),
       .rd_cfg           (a_cfg),

@@ -74,17 +74,6 @@ set crossing_b [bn_crossing_cells {
   u_ord_ab.*_array.rdata*
 }]
 
-# Add the reset catches of the held-reset handshakes
-# They take the same reset on the same clock as u_catch_rst_to_a and u_catch_rst_to_b, and
-# synthesis merges some of them into those, so a pattern here may match no register. The
-# crossing check of make synth still names any crossing path that ends outside the lists.
-set crossing_a [concat $crossing_a [get_cells -quiet {
-  u_ord_ab.u_hold_wr.u_catch_peer_rst.* u_ord_ba.u_hold_rd.u_catch_peer_rst.*
-}]]
-set crossing_b [concat $crossing_b [get_cells -quiet {
-  u_ord_ba.u_hold_wr.u_catch_peer_rst.* u_ord_ab.u_hold_rd.u_catch_peer_rst.*
-}]]
-
 # Clock domain crossings
 # The clocks come from separate controllers with no fixed phase. Every path between them
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static

@@ -90,26 +90,28 @@ proc bn_crossing_cells {patterns} {
 }
 
 # Receivers in the write half: the released and sent counts and the read half's hold state
-# and reset
+# and its catch of the write half's reset
 set crossing_wr [bn_crossing_cells {
-  u_*_rel_sync.* u_sent_sync.* u_hold_wr.u_sync_peer.* u_hold_wr.u_catch_peer_rst.*
+  u_*_rel_sync.* u_sent_sync.* u_hold_wr.u_sync_peer.*
 }]
 
 # Receivers in the read half: the published counts, the busy level, the write half's hold
-# state and the read registers of the dual-clock arrays
+# state and its catch of the read half's reset, and the read registers of the dual-clock
+# arrays
 set crossing_rd [bn_crossing_cells {
-  u_*_pub_sync.* u_busy_sync.* u_hold_rd.u_sync_peer.* u_hold_rd.u_catch_peer_rst.*
+  u_*_pub_sync.* u_busy_sync.* u_hold_rd.u_sync_peer.*
   *_array.rdata*
 }]
 
 # Clock domain crossings
 # The halves run on the clocks of two controllers with no fixed phase. Every path between
-# them ends at the first stage of a bn_sync (a Gray-coded count or a level), at the set
-# chain of the bn_rst_catch that catches the other half's reset and the first stage after
-# it, or at the read register of a dual-clock array. These paths are held to one period of data path delay,
-# without clock latency, as at the top level. A Gray count then changes at its receiver one
-# bit at a time, and array data have settled before the published count that releases
-# their read has passed the receiver's two synchronizer stages.
+# them ends at the first stage of a bn_sync (a Gray-coded count or a level) or at the read
+# register of a dual-clock array. The other clock's catch of a half's reset enters through
+# a port named for that other half, so its input delay is taken on the clock it comes from.
+# These paths are held to one period of data path delay, without clock latency, as at the
+# top level. A Gray count then changes at its receiver one bit at a time, and array data
+# have settled before the published count that releases their read has passed the
+# receiver's two synchronizer stages.
 set_max_delay -ignore_clock_latency -from $rd_clocks -to $crossing_wr $clk_period
 set_max_delay -ignore_clock_latency -from $wr_clocks -to $crossing_rd $clk_period
 
