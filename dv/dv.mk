@@ -59,7 +59,8 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   np_discard:55:np_discard cpl_flush_short:56:cpl_flush_short \
   credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
   cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
-  stopped_reset:63:stopped_reset refusal:64:refusal_window
+  stopped_reset:63:stopped_reset refusal:64:refusal_window \
+  stopped_handshake:65:stopped_handshake
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset

@@ -244,7 +244,9 @@ module bn_ord_prop_chk
     end
   end
 
-  always @(posedge wr_clk) begin
+  // Restart both counts at any reset, even one that comes while a clock is stopped,
+  // so a count left over from a handshake cut short by the stop is not carried on
+  always @(posedge wr_clk or posedge wr_rst or posedge rd_rst) begin
     if (!hold_counting) begin
       hold_wr_cycles <= 0;
     end else if (hold_wr_cycles <= HOLD_BOUND) begin
@@ -252,7 +254,7 @@ module bn_ord_prop_chk
     end
   end
 
-  always @(posedge rd_clk) begin
+  always @(posedge rd_clk or posedge wr_rst or posedge rd_rst) begin
     if (!hold_counting) begin
       hold_rd_cycles <= 0;
     end else if (hold_rd_cycles <= HOLD_BOUND) begin

@@ -103,6 +103,7 @@ class bn_tests #(
       "cpl_glitch_short": test_cpl_glitch_short();
       "cpl_gap_down": test_cpl_gap_down();
       "stopped_reset": test_stopped_reset();
+      "stopped_handshake": test_stopped_handshake();
       "refusal_window": test_refusal_window();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});

@@ -341,3 +341,116 @@
     setup();
     for (int round = 0; round < 4; round++) stopped_reset_round(round < 2 ? 0 : 1, round % 2, round);
   endtask
+
+  // Reset side y with nothing in flight and wait for its release
+  task reset_quiet(int y, int unsigned held_cycles);
+    int unsigned waited;
+    env.ctrl[y].vif.rst_n = 1'b0;
+    env.ctrl[y].abort_rx();
+    restart_credits(y);
+    env.model.side[y].reset();
+    env.model.side[y].in_reset = 1'b1;
+    cycles(held_cycles, y);
+    env.ctrl[y].vif.rst_n = 1'b1;
+    waited = 0;
+    while (env.ctrl[y].vif.rst && waited < 10) begin
+      cycles(1, y);
+      waited++;
+    end
+    env.check(!env.ctrl[y].vif.rst, $sformatf("side %0d left reset", y));
+    env.model.side[y].in_reset = 1'b0;
+  endtask
+
+  // Side x's clock stops the given number of its edges after a reset of side y ends, while x's
+  // crossing halves are in their held-reset handshake. Y is reset again from start to end while
+  // x is stopped, then x restarts and both directions must carry exact traffic.
+  task stopped_handshake_round(int x, int unsigned offset, int round);
+    int y;
+    int unsigned edges;
+    bn_tlp first_write[2];
+    bn_pred forwarded[2];
+    bn_pred dropped[2];
+    int unsigned saved_count[2];
+    bit saved_had_last[2];
+    int unsigned saved_last[2];
+    y = 1 - x;
+    say($sformatf("round %0d: side %0d reset, side %0d clock stops %0d edges after its release",
+                  round, y, x, offset));
+
+    // Move the counts of both crossings away from zero
+    for (int k = 0; k < 6; k++) begin
+      for (int s = 0; s < 2; s++)
+        void'(env.write(s, BAR2 + off(512 * k), 512, BAR_2, 6000 + 64 * round + 2 * k + s));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, $sformatf("traffic before round %0d is exact", round));
+
+    // Start a handshake with a short reset of y and stop x inside it
+    reset_quiet(y, 8);
+    cycles(offset, x);
+    #0.1;
+    env.ctrl[x].vif.clk_run = 1'b0;
+    edges = env.ctrl[x].cycle;
+
+    // Reset y from start to end while x is stopped, and serve y alone
+    cycles(20, y);
+    say($sformatf("side %0d reset again while side %0d is stopped", y, x));
+    reset_quiet(y, 24);
+    env.model.side[y].peer_held = 1'b1;
+    env.configure(y);
+    cycles(300, y);
+    env.check(env.ctrl[x].cycle == edges, $sformatf("side %0d clock made no edge while stopped (%0d)",
+                                                  x, env.ctrl[x].cycle - edges));
+
+    // Restart x with a write each way waiting
+    env.model.side[y].peer_held = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      first_write[s] = make_write(BAR2 + off(32'h7000), 256, BAR_2, 900 + 2 * round + s);
+      expect_either(s, first_write[s], forwarded[s], dropped[s]);
+      saved_count[s] = either_count;
+      saved_had_last[s] = either_had_last;
+      saved_last[s] = either_last;
+      env.ctrl[s].rx_queue.push_back(first_write[s]);
+    end
+    say($sformatf("side %0d clock restarts", x));
+    env.ctrl[x].vif.clk_run = 1'b1;
+    cycles(1500, x);
+    for (int s = 0; s < 2; s++) begin
+      either_count = saved_count[s];
+      either_had_last = saved_had_last[s];
+      either_last = saved_last[s];
+      resolve_either(s, first_write[s], forwarded[s], dropped[s]);
+    end
+    env.check(env.ctrl[x].rx_idle() && env.ctrl[y].rx_idle(), $sformatf(
+              "both sides took every TLP after the restart (%0d and %0d left)",
+              env.ctrl[x].rx_queue.size() + env.ctrl[x].rx_presenting,
+              env.ctrl[y].rx_queue.size() + env.ctrl[y].rx_presenting));
+
+    // Check clean traffic both ways
+    env.wait_quarantine();
+    say("clean traffic both ways after the restart");
+    for (int k = 0; k < 12; k++) begin
+      for (int s = 0; s < 2; s++) begin
+        void'(env.write(s, BAR2 + off(512 * k), 512 - 64 * (k % 4), BAR_2, 7000 + 64 * round + 2 * k + s));
+        void'(env.read(s, seg_address(s, 1 + k % 3, 256 * k), 256, BAR_4));
+      end
+    end
+    env.reg_write(x, REG_PEER_SPAD + 13'd8, 32'h7b7b_0000 + 32'(round));
+    void'(env.reg_read(x, REG_PEER_SPAD + 13'd8));
+    void'(env.reg_read(y, REG_PEER_SPAD + 13'd8));
+    env.drain(20000);
+    env.check(env.sb.pending() == 0, $sformatf("traffic after round %0d is exact", round));
+  endtask
+
+  // Sweep the stop over every step of the handshake, with each side stopped in turn
+  task test_stopped_handshake();
+    int round;
+    setup();
+    round = 0;
+    for (int x = 1; x >= 0; x--) begin
+      for (int unsigned offset = 0; offset < 16; offset++) begin
+        stopped_handshake_round(x, offset, round);
+        round++;
+      end
+    end
+  endtask
