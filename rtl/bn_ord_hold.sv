@@ -84,7 +84,8 @@ module bn_ord_hold #(
     end
   end
 
-  // A peer whose own reset overlapped this one has nothing stale to act on
+  // Trust a peer whose own reset overlapped this one, because it has nothing
+  // stale to act on
   assign peer_also_reset = settled && peer_rst;
   assign peer_trusted = !unseen_q || peer_also_reset;
 

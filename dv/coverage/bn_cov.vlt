@@ -36,7 +36,7 @@ coverage_off -file "*rtl/bn_regs_err.sv" -lines 74-79
 
 // Every two-bit code is a named hold state, so the default arm cannot be reached.
 // match: default: state_q <= HOLD_STOP;
-coverage_off -file "*rtl/bn_ord_hold.sv" -lines 141
+coverage_off -file "*rtl/bn_ord_hold.sv" -lines 163
 
 // A tag state is only ever loaded with reset or one of its six named values, so the
 // default arm cannot be reached.
