@@ -227,11 +227,30 @@ the halves of the crossings in the other domain enter a held reset at a TLP
 boundary. A held half is released only after it has seen the other half pass
 through its reset states (bn_ord_hold), so a domain whose clock has not run
 keeps the other domain's halves held. The other domain's internal reset is
-caught by bn_rst_catch, which sets a chain of flops at once and samples it
-through a bn_sync. It gives each side its view of the other side's reset in
-bn_top, and each crossing half has one of its own. A reset that starts and
-ends while the local clock is stopped is then still seen, for at least two
-cycles, when the clock returns, and no logic samples the asynchronous set
-directly. For timing, the two clocks have no paths between them except into
-bn_sync, the set chains of bn_rst_catch and the dual-clock arrays, and every
-such path should be constrained as asynchronous.
+caught by bn_rst_catch in bn_top, one per direction, which sets a chain of
+three flops at once and samples it through a bn_sync. Every unit of a side,
+the crossing halves included, sees that one synchronized signal. A reset that
+starts and ends while the local clock is stopped is then still seen, for at
+least three cycles, when the clock returns, and no logic samples the
+asynchronous set directly.
+
+A half whose clock returns acts for two edges on what it sampled before the
+stop, because every signal from the other domain reaches it through two
+synchronizer stages. Those edges can step it forward on the other half's state
+from before a reset that it has not yet seen. The other half therefore does not
+take its hold state as an answer right after a reset of its own. It reads the
+catch chain of its reset from the other domain through its own synchronizer and
+waits until the chain has cleared, which needs three edges of the other clock
+after the reset ends, and one cycle more, because the chain and the hold state
+cross as separate bits. Every state it then takes as an answer comes from a
+step of the other half that saw the reset, so a stale step is never answered,
+and the crossing counts are not cleared while a stale step may still read them.
+The wait also ends when the half's own catch of the other side's reset is still
+high two cycles after its release. The other side's reset then overlapped its
+own, and a half that was reset has reset its synchronizers too, so it has
+nothing stale to act on. Both halves then leave reset as fast as before, which
+keeps the start-up handshake within its bound.
+
+For timing, the two clocks have no paths between them except into bn_sync,
+the set chains of bn_rst_catch and the dual-clock arrays, and every such path
+should be constrained as asynchronous.

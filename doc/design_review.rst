@@ -11,9 +11,8 @@ cases L-1 and L-2 were found later, while the held reset of the crossings was
 proved and built, and the cases T-1 to T-5 were found by top-level tests
 written from the specification and by the timing constraints. The cases P-1
 to P-5 were found later by proofs, unit tests, the random test and the
-stopped-clock reset test. The design was changed to fix each of them, and P-4
-is fixed only in part. The Bernina-NTB interface specification
-describes the design as fixed.
+stopped-clock reset test. The design was changed to fix each of them. The
+Bernina-NTB interface specification describes the design as fixed.
 
 The last column names the make target and the test or proof task that runs
 each case. Their results are kept in the Bernina-NTB test plan, and a case
@@ -340,16 +339,19 @@ that no test reaches yet is marked as not yet covered.
        while the read half runs, and the next handshake ends on a READY
        that followed no clear.
      - Stale state
-     - Each half catches the other domain's internal reset in a chain of
-       flops that the reset sets at once, and samples the chain through a
-       two-stage synchronizer (bn_rst_catch). The reset is then seen from
-       the second edge after the clock returns, for at least two cycles.
-       The asynchronous set reaches no logic except the synchronizer. At
-       the first two edges the half can still enter RUN on values from
-       before the reset, so the case is only partly fixed. The
-       stopped-clock proof fails on it and is listed as a known issue.
+     - Each side's reset is caught once in the other clock, in a chain of
+       three flops that the reset sets at once and a two-stage synchronizer
+       (bn_rst_catch in bn_top). A half whose clock returns still acts for
+       two edges on what it sampled before the stop, so after its own reset
+       the other half ignores the returning half's hold state until the
+       returning side's catch chain of that reset has cleared, and one
+       cycle more, unless a reset of the returning side overlapped its own.
+       The chain clears only after the returning half has seen the reset,
+       so none of its stale steps is taken as an answer, and no count is
+       cleared while they may read it. The asynchronous set reaches no logic except the
+       synchronizers.
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
-       recover_rd
+       recover_rd. make test-top: stopped_handshake
    * - P-5
      - Side A's clock stops, and side B is reset from start to end while
        it is stopped. A saw B's reset only through a synchronizer sample,

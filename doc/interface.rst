@@ -1352,15 +1352,28 @@ it holds ``x_rst_n`` low. The halves in y's domain stay held until ``x_clk``
 runs and x's halves have completed the handshake.
 
 A reset of x is seen in y's domain even if it begins and ends while ``y_clk``
-is stopped. X's internal reset sets a two-flop chain in y's domain at once,
+is stopped. X's internal reset sets a three-flop chain in y's domain at once,
 and y samples that chain through a two-stage synchronizer (bn_rst_catch).
 Every unit in y's domain sees the same synchronous signal, which rises at the
 second edge of ``y_clk`` after x's reset asserts, or after ``y_clk`` returns,
-and falls at the fourth edge after x's internal reset is released. It is high
-for at least two cycles of ``y_clk``. From then on, y treats x as down (its
+and falls at the fifth edge after x's internal reset is released. It is high
+for at least three cycles of ``y_clk``. From then on, y treats x as down (its
 requesters' reads outstanding on y's link are orphaned) and y's crossing
 halves act as if x's reset had just asserted. A read half finishes the TLP it
 has started and starts no other, and both halves wait for a new handshake.
+
+Y's logic acts in the first two edges after ``y_clk`` returns on what it
+sampled before the stop, so a reset of x that began and ended while ``y_clk``
+was stopped reaches y's units from the third edge on. In those two edges a
+half in y's domain can still run. A read half can start TLPs that x queued
+before its reset, and sends each of them whole, and a write half can still
+admit TLPs toward x, which are lost with the crossing. After its own reset,
+each of x's halves waits until y's chain has cleared before it takes the hold
+state of y's halves as an answer, unless a reset of y overlapped x's reset.
+The chain clears only at the third edge of ``y_clk`` after x's reset ends,
+when y's halves have seen the reset, so no state they took in those first two
+edges counts as an answer, and x's crossing counts stay as they were until
+y's halves have stopped.
 
 The read half in y's domain enters its held state only at a TLP boundary, once
 it has handed the TLP from x that it had started to y's transmit unit, and
