@@ -8,6 +8,7 @@ one_clock
 single_two
 two_clock
 stopped_clock
+duration
 
 [options]
 cover: mode cover
@@ -35,6 +36,8 @@ two_clock: depth 48
 two_clock: multiclock on
 stopped_clock: mode prove
 stopped_clock: multiclock on
+duration: mode prove
+duration: multiclock on
 
 [engines]
 cover: smtbmc yices
@@ -46,6 +49,7 @@ one_clock: smtbmc yices
 single_two: abc bmc3
 two_clock: abc bmc3
 stopped_clock: abc pdr
+duration: abc pdr
 
 [script]
 cover: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=1 -G COVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
@@ -57,6 +61,7 @@ two_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_ho
 recover_wr: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=1 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
 recover_rd: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G COVER=1 -G RECOVER=2 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
 stopped_clock: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
+duration: read_slang --top bn_ord_hold_fv -G ONE_CLOCK=0 -U SYNTHESIS bn_ord_hold_fv.sv rtl/bn_ord_hold.sv rtl/bn_sync.sv rtl/bn_rst_sync.sv rtl/bn_rst_catch.sv
 prep -top bn_ord_hold_fv
 # Step the harness's sampling register on every solver step
 formalff -clk2ff w:step_clk %co1 c:* %i

@@ -14,7 +14,7 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_ord_drain:queues bn_ord_drain:long \
                bn_npt_drain:refuse bn_npt_drain:cover
 # Deep two-clock runs, outside CI because each takes hours of one core
-FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover
+FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover bn_ord_hold:duration
 FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
