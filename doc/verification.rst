@@ -97,6 +97,7 @@ gen_burst           Completions made by the bridge queued behind a low completio
 rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
 stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
+stopped_handshake   A short reset of one side, the other side's clock stopped 0 to 15 of its edges later inside the held-reset handshake, a second whole reset of the first side during the stop, then the restart and clean traffic both ways, for each side (32 rounds, see below)
 refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
@@ -216,6 +217,36 @@ but not required, because the refusals at A's ingress and those of
 containment cannot be told apart at the ports. After each round B's link
 returns and two reads must complete normally.
 
+Stopped handshake test
+----------------------
+
+stopped_handshake stops one side's clock inside a held-reset handshake and
+resets the other side from start to end while it is stopped. Each round first
+sends six 512-byte writes each way, so the crossing counts are away from
+zero, and drains them. It then resets side y for 8 cycles with nothing in
+flight, and stops side x's clock 0 to 15 of x's edges after y's release, which
+puts x's crossing halves at each step of the handshake in turn. Y is reset
+again for 24 cycles, released and configured while x stays stopped, and a
+256-byte write waits at each side's receive port as x restarts. Each write
+must be forwarded or dropped with ERR_PEER_DROP exactly once. After the read
+quarantine, 12 writes and 12 reads each way and a peer scratchpad write and
+two reads must match the reference model exactly. The rounds stop side B for
+offsets 0 to 15 and then side A, 32 rounds in all. The assertions of bn_ord
+stay on, among them a_hold_bound, the simulation twin of the handshake bound.
+
+On the RTL before the handshake waited for the other clock's catch chain, the
+test failed in rounds 4 and 20, where the stopped side restarts 4 edges into
+the handshake. a_hold_bound fired 38 ns after the restart, in the crossing
+whose read half had been stopped (u_ord_ab in round 4, u_ord_ba in round 20),
+so neither half ran within 16 cycles of each clock after the release. The
+waveform was not examined, so whether the read half first ran on a READY from
+before the reset, as in the stopped-clock counterexample, is not shown. The
+traffic checks passed in every round. The test passes on the present RTL in
+the default build (``make test-top``). a_hold_bound used to carry on a stopped
+clock's count from the handshake that the stop cut short, so on the old RTL it
+also fired in other rounds. It now restarts both counts at any reset, and the
+two failing rounds above are with that change.
+
 bn_npt unit tests
 =================
 
@@ -284,12 +315,13 @@ bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run
 bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
 bn_ord_hold  cover_two      cover  smtbmc yices     40       Two clocks: the start handshake ends
 bn_ord_hold  recover_wr     bmc    abc bmc3         60       Expected to fail, either clock free to stop: no handshake ends after a whole write-half reset between two edges of a read half that runs or is ready (fails at step 43)
-bn_ord_hold  recover_rd     bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 33)
+bn_ord_hold  recover_rd     bmc    abc bmc3         60       Expected to fail, either clock free to stop: the same for a whole read-half reset and the write half (fails at step 39)
 bn_ord_hold  single         prove  smtbmc yices     k = 26   One clock, one reset at a time: both halves run within 16 cycles of the later of release and read-half stop, each half steps once through STOP, CLEAR, READY and RUN, and no half runs on a value from before the other half's reset
 bn_ord_hold  one_clock      prove  smtbmc yices     k = 26   One clock, resets at any time: the bound and the safety properties
 bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio at most 3, one reset at a time: the properties of single
 bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
-bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
+bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties
+bn_ord_hold  duration       prove  abc pdr          none     Outside CI, not run to the end: the properties of two_clock, the bound among them, with no depth limit
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
@@ -342,9 +374,13 @@ a forwarded read started without its cleared flag fails the invariant that a
 read waiting for its tag is cleared, and a completion's first beat loaded
 without its cleared flag fails the invariant that a completion starting at the
 output has its need met. At length 1 a fault shows up this way rather than as
-a trace from reset. The proof took 140 CPU seconds on the present RTL, and 152
-and 159 CPU seconds in two runs before the handshake's peer reset
-synchronizers were added. It replaces a posted order proof of induction length
+a trace from reset. The proof took 140 CPU seconds before the crossing halves
+took their reset catches from bn_top, and 152 and 159 CPU seconds in two runs
+before the handshake's peer reset synchronizers were added. With the catches
+in the harness it passed in 347 s of wall clock beside other work, on a copy
+of the harness whose array paths were corrected to the flop branch of
+bn_rf_2c (g_flops.g_slice). The harness as it stands names the old path and
+does not elaborate, and neither does that of bn_ord_drain. It replaces a posted order proof of induction length
 6 and a bounded run of all these properties to depth 36, which took 133 and 45
 CPU seconds on the same machine. With yices in place of bitwuzla, the same
 proof gave no result within 10 minutes of wall-clock time on the same shared
@@ -380,24 +416,24 @@ neither deep run has been run to its end.
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
 are skipped. The harness catches each reset in the other clock with
-bn_rst_catch, as bn_top does. A half may run only if the other half has
-passed CLEAR out of reset since that half's last reset and since this half
-last ran, as sampled through the state synchronizer. With two
-clocks, a half that runs must assert its stop request from its second edge
-after any reset of the other half, even one that began and ended between two
-of its edges, because the catch shows the reset only then. The one-clock
-proofs close by induction of length 26 without added invariants. At length 20
-the induction step fails on start states in which the reset catches report a
-reset that the rest of the state does not show. The stopped-clock proof fails,
-with PDR counterexamples of 41 and 48 steps in two runs. In the first, the read
-half's clock stops through a whole write-half reset. The read half enters RUN
-at its second edge after the clock returns, with its stop request high, stops,
-and in the next handshake runs on a write-half READY that came before it
-stopped. A catch whose asynchronous set reaches the state logic directly
-closes this proof, but it lets an asynchronous assertion reach the inputs of
-several flops. The bn_ord runs one_clock and stopped_clock pass with the
-synchronized catch, so no TLP is lost, duplicated or reordered within their
-depths.
+bn_rst_catch, as bn_top does, and hands each half the other clock's catch
+chain of its own reset. A half may run only if the other half has passed
+CLEAR out of reset since that half's last reset and since this half last ran,
+as sampled through the state synchronizer. With two clocks, a half that runs
+must assert its stop request from its second edge after any reset of the
+other half, even one that began and ended between two of its edges, because
+the catch shows the reset only then. The one-clock proofs close by induction
+of length 26 without added invariants. The stopped-clock proof closes with
+PDR, with either clock free to stop for any number of steps. Before the
+handshake waited for the other clock's catch chain, it failed with PDR
+counterexamples of 41, 48 and 56 steps. In the first, the read half's clock
+stops through a whole write-half reset. The read half enters RUN at its second
+edge after the clock returns, with its stop request high, stops, and in the
+next handshake runs on a write-half READY that came before it stopped. In the
+56-step one, the write half, out of its reset, took the CLEAR that the stopped
+read half had held since before that reset as its answer and cleared its
+counts in the cycle in which the read half, just restarted, entered RUN on a
+write-half READY from before the reset.
 
 The two-clock checks of the bound are bounded at 48 steps. The clock fairness
 lets one edge of the slower clock take up to 8 steps, so at a clock ratio near
@@ -413,6 +449,17 @@ minutes of one core on single_two and on two_clock without closing, and
 induction of length 40 on single_two had not finished after 13 minutes. A
 bounded run of two_clock toward depth 170 needed about 50 seconds for each
 step by step 48, so it was stopped there.
+
+Since the handshake waits for the other clock's catch chain, two_clock takes
+429 s to depth 48, its last three steps 40 to 170 s each, and single_two 66 s.
+A first version that waited for the chain even when both halves had been reset
+together failed two_clock at step 47: the start-up handshake took 17 cycles of
+each clock with the two clocks nearly equal. The present version ends that wait
+at once when the other side's reset overlapped this side's, and passes. The
+bound with two clocks and no depth limit is the task duration of
+``make formal-deep`` (PDR, the two_clock harness). One try ran 12 minutes of
+wall clock beside other work without closing and was stopped, so it has no
+result yet.
 
 Link-down drain bounds
 ----------------------
@@ -637,7 +684,9 @@ between ``clk_a`` and ``clk_b`` must end at a crossing register under its
 maximum delay. The run fails otherwise and names each path. On the reduced top
 of ``GL_TOP_PARAMS`` it found 720 crossing endpoints each way, all under their
 exceptions, once the reset catches of the held-reset handshakes that synthesis
-does not merge into the top's own catches were added to the lists.
+does not merge into the top's own catches were added to the lists. Those
+catches are gone since the crossing halves take the top's catch, and
+``make synth`` has not been run on the top since.
 
 Gate-level runs
 ===============

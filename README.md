@@ -83,7 +83,7 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
-| `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord, hours of one core each (outside CI) |
+| `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord and the unbounded two-clock handshake bound of bn_ord_hold, hours of one core each (outside CI) |
 | `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
@@ -109,10 +109,11 @@ targets are the requirements' figures.
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, four builds, with 12 random seeds | all pass | 95 passed, 0 failed | `make test` (test-top) |
+| Top-level tests, four builds, with 12 random seeds | all pass | 96 passed, 0 failed | `make test` (test-top) |
 | Random test, 4 more seeds (1000 to 1003) | all pass | 4 passed, 0 failed, on the testbench before the merge of the stopped-clock reset test | `make test-random SEEDS=4` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | passed, 722 TLPs and reports matched, 481 checks, 0 scoreboard errors | `make test` (refusal) |
 | One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | passed on the default and small builds, 121 checks each, 0 scoreboard errors | `make test` (stopped_reset) |
+| One side's clock stopped 0 to 15 edges into a held-reset handshake through a whole reset of the other side, both sides, 32 rounds (stopped_handshake) | as the specification states, handshake within its bound | passed on the default build, 289 checks, 0 assertion failures. On the RTL before the catch wait it failed in 2 rounds (a_hold_bound) | `make test` (stopped_handshake) |
 | bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.2% of lines (1,126 of 1,147), 99.0% of branches (2,357 of 2,382), 25 of 25 cover points hit | `make coverage` |
@@ -193,17 +194,8 @@ refusal queue.
 ## Known issues
 
 Each line gives the open item and its reason. The block is not a release, because layout has
-not passed on every unit and one known issue can act on stale state.
+not passed on every unit.
 
-- Held-reset handshake: each side's reset is caught in the other clock by a set chain read
-  through a two-stage synchronizer (bn_rst_catch), so a half whose clock stops through a whole
-  reset of the other half sees that reset only at the second edge after its clock returns. At
-  those two edges it can enter RUN on the other half's state from before the reset, stop again,
-  and then run on a READY that followed no new clear. The stopped-clock proof of bn_ord_hold
-  fails on it (PDR counterexamples of 41 and 48 steps, a listed known issue of `make formal`).
-  A catch used without its synchronizer closes the proof but feeds an asynchronous assertion
-  into synchronous logic, so it was not kept. The top-level stopped_reset test, which stops one
-  side's clock through a whole reset of the other side under traffic, passes.
 - Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing and bn_regs
   stopped in detailed routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps
   at three err outputs at the fast corner, against the 5% output hold budget of the constraints
@@ -221,7 +213,8 @@ not passed on every unit and one known issue can act on stale state.
   sequence number wraps. The deep two-clock runs of `make formal-deep` (150 steps, 512-bit
   bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
   header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
-  at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
+  at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2,
+  and the unbounded two-clock run of `make formal-deep` has no result yet.
 - Formal time limit: a formal run has 1,800 s of wall clock. With the former 900 s, on two
   cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
   stopped_clock reached the limit in one CI run, and passed when run again with
