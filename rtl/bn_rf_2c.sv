@@ -20,13 +20,14 @@ module bn_rf_2c #(
   localparam int unsigned MACRO_DEPTH = 64;
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
-  localparam bit MACRO_FITS = MACRO && DEPTH <= MACRO_DEPTH && WIDTH % MACRO_W == 0;
 
+  // Place macros under synthesis and in the macro test build only
 `ifdef SYNTHESIS
-  localparam bit USE_MACRO = MACRO_FITS;
+  localparam bit MACRO_BUILD = 1'b1;
 `else
-  localparam bit USE_MACRO = 1'b0;
+  localparam bit MACRO_BUILD = 1'b0;
 `endif
+  localparam bit USE_MACRO = MACRO_BUILD && MACRO && DEPTH <= MACRO_DEPTH && WIDTH % MACRO_W == 0;
 
   if (USE_MACRO) begin : g_macro
     logic [MACRO_ADDR_W-1:0] macro_waddr;

@@ -1,8 +1,8 @@
 # Elaboration check of bn_top
 
 # Declare the platform cells as black boxes
-# The wrappers instantiate the ICG cell and the fakeram macros by name under SYNTHESIS,
-# so no latch model is read and none has to be waived.
+# The wrappers instantiate the ICG cell and the fakeram and fakeregfile macros by name under
+# SYNTHESIS, so no latch model is read and none has to be waived.
 read_verilog -lib <<EOT
 module ICGx1_ASAP7_75t_R (input CLK, input ENA, input SE, output GCLK);
 endmodule
@@ -14,6 +14,10 @@ module fakeram7_64x256 (input clk, input ce_in, input we_in, input [5:0] addr_in
 endmodule
 module fakeram7_256x32 (input clk, input ce_in, input we_in, input [7:0] addr_in,
                         input [31:0] wd_in, output [31:0] rd_out);
+endmodule
+module fakeregfile_64x64 (input wclk, input wen_in, input [5:0] waddr_in, input [63:0] wdata_in,
+                          input [63:0] wmask_in, input rclk, input ren_in, input [5:0] raddr_in,
+                          output [63:0] rdata_out);
 endmodule
 EOT
 

@@ -34,6 +34,10 @@ endmodule
 module fakeram7_256x32 (input clk, input ce_in, input we_in, input [7:0] addr_in,
                         input [31:0] wd_in, output [31:0] rd_out);
 endmodule
+module fakeregfile_64x64 (input wclk, input wen_in, input [5:0] waddr_in, input [63:0] wdata_in,
+                          input [63:0] wmask_in, input rclk, input ren_in, input [5:0] raddr_in,
+                          output [63:0] rdata_out);
+endmodule
 }
 close $stubs
 read_verilog -lib $out_dir/stubs.v
