@@ -12,10 +12,14 @@ export CCACHE_SLOPPINESS ?= pch_defines,time_macros
 endif
 
 RTL_FILES := $(shell sed 's/\#.*//' rtl/bn_top.f)
-LINT_CONFIGS := default small large
+LINT_CONFIGS := default small large macro
 LINT_PARAMS_default :=
 LINT_PARAMS_small := -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8
 LINT_PARAMS_large := -GNUM_TAGS=128 -GNUM_SEGS=64 -GNUM_RIDS=64
+
+# Lint the macro branches at the reduced synthesis size, with the platform models
+LINT_PARAMS_macro := -DSYNTHESIS -GDATA_W=128 -GCBUF_BYTES=8192 -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8
+LINT_FILES_macro := dv/gl/fakeram7_models.v dv/gl/fakeregfile_models.v dv/gl/asap7_icg.v
 
 .PHONY: all lint test elab clean
 
@@ -39,10 +43,10 @@ lint: $(addprefix lint-,$(LINT_CONFIGS))
 lint-%:
 	@mkdir -p $(BUILD)/lint
 	@echo "lint: verilator -Wall, $* configuration"
-	verilator --lint-only -Wall --top-module bn_top $(LINT_PARAMS_$*) rtl/bn_lint.vlt $(RTL_FILES) \
-	  > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
+	verilator --lint-only -Wall --top-module bn_top $(LINT_PARAMS_$*) rtl/bn_lint.vlt $(LINT_FILES_$*) \
+	  $(RTL_FILES) > $(BUILD)/lint/verilator_$*.log 2>&1 || { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
 	@echo "lint: slang, $* configuration"
-	slang --top bn_top $(LINT_PARAMS_$*) $(RTL_FILES) > $(BUILD)/lint/slang_$*.log 2>&1 \
+	slang --top bn_top $(LINT_PARAMS_$*) $(LINT_FILES_$*) $(RTL_FILES) > $(BUILD)/lint/slang_$*.log 2>&1 \
 	  || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@grep -q "0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log \
 	  || { cat $(BUILD)/lint/slang_$*.log; echo "lint: slang reported warnings"; exit 1; }

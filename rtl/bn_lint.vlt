@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bn_ingress_if.sv" -match "*beat_eop*"
 // bn_rst_catch sets a reset synchronizer chain from the other domain's internal reset, so
 // that reset is used asynchronously there and synchronously in its own domain
 lint_off -rule SYNCASYNCNET -file "*/bn_rst_sync.sv"
+
+// The platform models of the macro lint keep the platform's cell names
+lint_off -rule DECLFILENAME -file "*dv/gl/*"
