@@ -69,6 +69,20 @@ DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
   link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:64:refusal_window
 
+# The macro build sets SYNTHESIS, so the ordering data arrays run as tiled fakeregfile
+# macros, the completion buffer as fakeram macros and the clock gates as ICG cells, each
+# through its model in dv/gl. tx_stall, posted, reads, perf and the random runs stall TX
+# inside TLPs while a beat waits in the read register of a data array.
+DV_GL_MODELS := dv/gl/fakeram7_models.v dv/gl/fakeregfile_models.v dv/gl/asap7_icg.v
+DV_CONFIGS += macro
+DV_PARAMS_macro := -DSYNTHESIS $(DV_FAST_TIMEOUT) $(DV_GL_MODELS)
+DV_RUNS_macro := posted:11:posted reads:20:reads+ro_cpl stall:21:tx_stall perf:19:perf \
+  read_perf:20:read_perf power:25:power power_mixed:53:power_mixed random13:113:random \
+  random14:114:random
+DV_ARGS_random13 := +RANDOM_CYCLES=40000
+DV_ARGS_random14 = $(DV_SKEW_AB) +RANDOM_CYCLES=40000
+$(DV_BUILD)/macro/Vbn_tb_top: $(DV_GL_MODELS)
+
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.
 DV_RUNS_RANDOM_default := random1:101:random random2:102:random random3:103:random \

@@ -63,6 +63,7 @@ class bn_tests #(
       "perf": test_perf();
       "reads": test_reads();
       "read_perf": test_read_perf();
+      "tx_stall": test_tx_stall();
       "tags_busy": test_tags_busy();
       "rid_rewrite": test_rid_rewrite();
       "regs": test_regs();

@@ -35,6 +35,55 @@
     env.drain();
   endtask
 
+  // Transmit stalls inside multi-beat writes and completions
+  task test_tx_stall();
+    int unsigned stalled[2][2];
+    bit watching;
+    setup();
+    for (int s = 0; s < 2; s++) begin
+      env.completer_split[s] = 512;
+      env.ctrl[s].tx_ready_pct = '{25, 100, 25};
+      stalled[s] = '{0, 0};
+    end
+    watching = 1'b1;
+
+    // Count stalled beats after the first of their TLP at each transmit port
+    for (int s = 0; s < 2; s++) begin
+      fork
+        automatic int side = s;
+        while (watching) begin
+          @(posedge env.ctrl[side].vif.clk);
+          if (env.ctrl[side].vif.tx_p_valid && !env.ctrl[side].vif.tx_p_ready &&
+              !env.ctrl[side].vif.tx_sop)
+            stalled[side][0]++;
+          if (env.ctrl[side].vif.tx_cpl_valid && !env.ctrl[side].vif.tx_cpl_ready &&
+              !env.ctrl[side].vif.tx_sop)
+            stalled[side][1]++;
+        end
+      join_none
+    end
+
+    say("512 and 256-byte writes and unsplit 512-byte reads both ways, transmit ready at 25%");
+    for (int k = 0; k < 24; k++) begin
+      for (int s = 0; s < 2; s++) begin
+        void'(env.write(s, BAR2 + off(512 * k), (k % 3 == 2) ? 256 : 512, BAR_2, $urandom()));
+        void'(env.read(s, BAR2 + off(32'h10000 + 512 * k), 512, BAR_2));
+      end
+    end
+    env.drain();
+    watching = 1'b0;
+
+    // Show that beats were held inside TLPs on both streams of both sides
+    for (int s = 0; s < 2; s++) begin
+      say($sformatf("side %0d: %0d posted and %0d completion beats stalled inside a TLP", s,
+                    stalled[s][0], stalled[s][1]));
+      env.check(stalled[s][0] > 0, $sformatf("posted stalls inside a TLP at side %0d", s));
+      env.check(stalled[s][1] > 0, $sformatf("completion stalls inside a TLP at side %0d", s));
+      env.ctrl[s].tx_ready_pct = '{100, 100, 100};
+      env.completer_split[s]   = 64;
+    end
+  endtask
+
   // Read throughput at 1.5 us completer latency
   task test_read_perf();
     localparam int unsigned READS = 400;
