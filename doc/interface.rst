@@ -1385,6 +1385,41 @@ never taken as the header of a later TLP.
 If the reset hit with x's link up, reads from y toward x's link also get UR
 until the post-reset quarantine of that direction ends.
 
+Queue storage
+=============
+
+Every queue of a crossing is stored in bn_rf_2c, an array with a write port
+on the clock of the write half and a registered read port on the clock of the
+read half. The posted and completion data arrays run on the gated datapath
+clocks (Power management), and the header and order arrays on the
+free-running clocks. Whatever memory the wrapper is built from, it keeps this
+contract:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Rule
+   * - Write
+     - At a rising edge of ``wclk`` with ``we`` high, ``wdata`` is stored at
+       ``waddr``. Every bit is written
+   * - Read
+     - At a rising edge of ``rclk`` with ``re`` high, ``rdata`` takes the word
+       at ``raddr``. At every other edge of ``rclk``, and while ``rclk`` is
+       stopped, ``rdata`` holds its value
+   * - Both
+     - A word is read only after the Gray count that publishes it has
+       crossed, so no word is read at an edge that writes it
+
+The read half relies on the hold. A beat of a posted write or a completion
+is read into the register once and waits there while y's transmit port holds
+its ready low, and its space is returned to the write half at the read, so
+the word can be written again before the beat leaves. A memory whose output
+does not hold while ``re`` is low, one that follows its address or drives
+unknown data, must be placed behind a holding register inside bn_rf_2c that
+loads only on a read.
+
 Requests that meet
 ==================
 
