@@ -163,7 +163,8 @@ single modules, and the other units contain these submodules, one per file:
 The assertions of each unit are placed in a bound checker module named after
 it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_ord_rd_out_chk, bn_npt_chk,
 bn_tx_chk, bn_tx_arb_chk, bn_regs_chk and bn_pm_chk), which simulation
-compiles and synthesis never reads.
+compiles and synthesis never reads. bn_ord_data_chk is bound twice into
+bn_ord, once for each data array.
 
 Storage, clock gates and synchronizers are placed only through these
 wrappers:
@@ -177,8 +178,9 @@ wrappers:
    * - bn_ram_1p
      - One-port SRAM macro, the completion buffer data and header stores
    * - bn_rf_2c
-     - Dual-clock flop array of at most 4,096 bits, the queue storage of
-       each crossing
+     - Dual-clock array with a registered read, the queue storage of each
+       crossing, built from flop arrays of at most 4,096 bits or from
+       register-file macros
    * - bn_clk_gate
      - Integrated clock gate of one datapath group
    * - bn_sync
@@ -187,6 +189,20 @@ wrappers:
      - Reset synchronizer, asynchronous assertion and synchronous release
    * - bn_rst_catch
      - The other domain's reset, caught in a set chain and synchronized
+
+Under synthesis (the SYNTHESIS define) the posted and completion data arrays
+of bn_ord are built from the ASAP7 register file fakeregfile_64x64, which
+has 64 words of 64 bits, separate write and read clocks and a registered read
+with a read enable. The array is DATA_W / 64 macros side by side, with the
+write mask held at all ones and the words past the queue depth left unused.
+At full size that is 8 macros per array and 16 per bn_ord, and at the reduced
+size of ``GL_TOP_PARAMS`` (DATA_W 128, 40 beats) 2 per array. The header and
+order arrays stay flops, and so does a data array deeper than 64 beats or
+one whose width is not a multiple of 64. The model of the macro in
+``dv/gl/fakeregfile_models.v`` is written from its Liberty pins and holds its
+output while the read enable is low, as the contract of bn_rf_2c in the
+specification requires (Queue storage). The macro build of the top-level
+tests sets the same define, so the tiled macros also run in CI.
 
 Clock domains
 =============
