@@ -13,7 +13,8 @@ written from the specification and by the timing constraints. The cases P-1
 to P-5 were found later by proofs, unit tests, the random test and the
 stopped-clock reset test. The design was changed to fix each of them, and P-4
 is fixed only in part. The Bernina-NTB interface specification
-describes the design as fixed.
+describes the design as fixed. A review of the later change to register-file
+macros found D-13 to D-15, which have a table of their own below.
 
 The last column names the make target and the test or proof task that runs
 each case. Their results are kept in the Bernina-NTB test plan, and a case
@@ -362,3 +363,65 @@ that no test reaches yet is marked as not yet covered.
        was stopped until the clock returns. Every unit of the other side
        sees it through one synchronous signal, so the reads are orphaned.
      - make test-top: stopped_reset
+
+Register-file macros
+====================
+
+The posted and completion data arrays of bn_ord were later mapped onto the
+ASAP7 register-file macro fakeregfile_64x64 under synthesis. One reviewer who
+had no part in the change read the requirements and the changed plan. D-13
+and D-14 changed the plan, the specification and the tests. D-15 needed no
+change, as its row states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D-13
+     - B's transmit ready drops in the middle of a four-beat posted write.
+       Beat 2 was read and waits in the read register while the egress
+       clock keeps running with the read enable low. A macro model that
+       drives unknown data or changes its output on such a cycle sends
+       beat 2 as unknown or stale data. Reading the word again instead can
+       return a beat of a new TLP, because the space was returned to the
+       write half at the read.
+     - Data corruption
+     - The specification states the contract of bn_rf_2c (Queue storage).
+       Read data changes only at a read clock edge with the read enable
+       high and holds otherwise. The macro model holds its output, and a
+       memory that does not hold would get a holding register inside the
+       wrapper. bn_ord_data_chk asserts that every data beat in an output
+       stage comes from one read of a word written since its last read,
+       and still equals what was written.
+     - make test-top: tx_stall, posted, reads, random13 and random14 in
+       the macro build, with transmit backpressure inside TLPs.
+       bn_ord_data_chk in every top-level build
+   * - D-14
+     - The macro branch of bn_rf_2c is selected only under synthesis, so
+       every CI build runs the flop array. Swapped write and read clocks, a
+       mis-sliced 64-bit lane or a read enable tied high pass every CI
+       target and reach layout unseen.
+     - Fault not caught
+     - The macro build of the top-level tests sets the SYNTHESIS define
+       and compiles the models of the fakeregfile and fakeram macros and of
+       the ICG cell, so the tests run the tiled macros. make lint reads the
+       same branches at the reduced size.
+     - make test-top: every run of the macro build. make lint: macro
+       configuration. make gl-test (posted, with backpressure) on a netlist
+       with the macros is not yet run
+   * - D-15
+     - At DATA_W 128, a posted queue of MPS/64 + 8 beats holds 12 beats,
+       less than one 256-byte write, so admission never fits and receive
+       ready stays low.
+     - None in the RTL
+     - No change. The RTL sizes the data queues in bytes, P_DATA_BEATS =
+       8 × MPS / DATA_W + 8, which is 40 beats at DATA_W 128 and fits the
+       64 words of one macro, two macros wide.
+     - make lint: macro configuration (DATA_W 128, 40-beat queues). The
+       reduced-top synthesis and make gl-test ran at these sizes on the RTL
+       before the macros
