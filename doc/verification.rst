@@ -17,7 +17,7 @@ all outputs go under ``build/``.
 ============== ================================================================ ==========================
 Target         What it runs                                                     Passes when
 ============== ================================================================ ==========================
-test-top       Top-level tests, four parameter builds                           Every unlisted test passes
+test-top       Top-level tests, five parameter builds                           Every unlisted test passes
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
@@ -38,12 +38,13 @@ random test). Each simulation runs one or more tests in turn on a
 fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
-The top-level tests run in four builds. The default build has the default
+The top-level tests run in five builds. The default build has the default
 parameters, small has 8 tags, 4 segments and 8 requester-ID entries, large has
 128, 64 and 64, and these three set CPL_TIMEOUT_RESET to 64 so that the read
 quarantine after reset lasts about 512 cycles. The plain build keeps every
 parameter at its default and checks the reset value of CPL_TIMEOUT. The
-throughput, translation and read tests run with the two clocks 0.5% apart.
+macro build runs the macro models (see Macro build). The throughput,
+translation and read tests run with the two clocks 0.5% apart.
 
 =================== ================================================================================
 Test                Checks
@@ -62,6 +63,7 @@ poison              Poisoned writes under both policies, poisoned register write
 cfg_b2b             Table, limit and enable writes followed at once by traffic that uses them
 reads               Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
 read_perf           512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
+tx_stall            512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
 tags_busy           Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
 rid_rewrite         Requester-ID table rewrite with IDO completions behind queued writes
 l1_reads            No L1 permit while a read of the side's hosts is outstanding
@@ -109,6 +111,51 @@ and refusal_window tests, so its a_drain_bound assertion checks the local
 containment bound at those depths. It runs with ``make DV_CONFIGS=min
 test-top``, outside CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
+
+Macro build
+-----------
+
+The macro build has the default sizes and CPL_TIMEOUT_RESET 64, and it sets
+the SYNTHESIS define, so it runs the RTL that synthesis reads. The posted
+and completion data arrays are then fakeregfile_64x64 macros (8 per array),
+the completion buffer is fakeram7 macros and the clock gates are ICG cells,
+each through its model in ``dv/gl``. The build runs tx_stall, posted, reads,
+ro_cpl, perf, read_perf, power, power_mixed and two random seeds, 113 and
+114, of 40,000 cycles each, the second with the clocks 0.5% apart. tx_stall,
+posted, reads, perf and the random runs drop the transmit readies at random,
+also in the middle of a TLP, so a beat waits in the read register of a data
+array while the read enable is low.
+
+bn_ord_data_chk, which every build carries, checks each data array against a
+shadow copy of its writes:
+
+=================== ================================================================================
+Assertion           Checks
+=================== ================================================================================
+a_read_written      A read is of a word written since its last read
+a_read_clocked      Every read enable meets an edge of the array's gated read clock
+a_read_after_take   A read happens only when the output stage holds no data beat or its beat leaves
+a_use_after_read    A data beat in the output stage comes from a read
+a_use_read_data     The read data under a data beat equal the word as written before its read
+=================== ================================================================================
+
+Its cover point c_held_inside_tlp counts the cycles in which a data beat other
+than the first of its TLP waits with its ready low. In the macro build it was
+hit 2,983 times in tx_stall, 278 in posted and 26 in reads.
+
+Four deliberate faults of the macro branch were applied one at a time to
+copies of the tree, never to the product, and each copy's macro build ran
+posted with reads or tx_stall. Every fault failed every test that it ran, on
+bn_ord_data_chk and the scoreboard:
+
+============================================ ============================================================
+Fault                                        Result
+============================================ ============================================================
+Model drives unknown data while re is low    posted and reads failed, a_use_read_data on the P and Cpl arrays, a_p_hold and a_cpl_hold
+Read enable of every macro tied high         posted and reads failed, a_use_read_data on both arrays, a_p_hold and a_cpl_hold
+Read data lanes rotated by one macro         posted and tx_stall failed, a_use_read_data on both arrays only
+Write and read clocks swapped                posted and tx_stall failed, a_use_read_data on both arrays, a_p_hold and a_cpl_hold
+============================================ ============================================================
 
 Random test
 -----------
