@@ -126,6 +126,14 @@ posted, reads, perf and the random runs drop the transmit readies at random,
 also in the middle of a TLP, so a beat waits in the read register of a data
 array while the read enable is low.
 
+In the last ``make test-top`` every test of the macro build passed, and perf,
+read_perf, power and power_mixed gave the same figures as in the default
+build (99.95% posted throughput both ways, 22.2 and 20.5 cycles posted
+latency, 90.6% of the read completion rate, worst enable duty 8.6% in power
+and 12.2% in power_mixed). tx_stall saw 465 and 355 posted beats and 450 and
+485 completion beats stalled inside a TLP at sides A and B. The build took
+190 CPU-seconds without a primed ccache, and its nine simulations 33.
+
 bn_ord_data_chk, which every build carries, checks each data array against a
 shadow copy of its writes:
 
