@@ -109,7 +109,7 @@ targets are the requirements' figures.
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, four builds, with 12 random seeds | all pass | 96 passed, 0 failed | `make test` (test-top) |
+| Top-level tests, five builds (the macro build among them), with 14 random seeds | all pass | 106 passed, 0 failed | `make test` (test-top) |
 | Random test, 4 more seeds (1000 to 1003) | all pass | 4 passed, 0 failed, on the testbench before the merge of the stopped-clock reset test | `make test-random SEEDS=4` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | passed, 722 TLPs and reports matched, 481 checks, 0 scoreboard errors | `make test` (refusal) |
 | One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | passed on the default and small builds, 121 checks each, 0 scoreboard errors | `make test` (stopped_reset) |
@@ -117,7 +117,7 @@ targets are the requirements' figures.
 | bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.2% of lines (1,126 of 1,147), 99.0% of branches (2,357 of 2,382), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 3 failed: bn_ord one_clock and bn_ord_drain queues and long do not elaborate, because their harnesses name the array path `g_slice` that the macro mapping of bn_rf_2c moved under `g_flops`. With that path corrected in a copy, one_clock and queues passed and long failed as it must. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles, on the corrected copy), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound (on the corrected copy) and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 3 failed: bn_ord one_clock and bn_ord_drain queues and long do not elaborate, because their harnesses name the array path `g_slice` that the macro mapping of bn_rf_2c moved under `g_flops` (run before the merge of the data array checker and the macro build). With that path corrected in a copy, one_clock and queues passed and long failed as it must. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles, on the corrected copy), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound (on the corrected copy) and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
