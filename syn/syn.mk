@@ -67,12 +67,11 @@ GL_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ,$(wildcard $(GL_LIBS)/asa
 # The testbench passes its queue depths to bn_top, so the netlist takes them as parameters too
 GL_TB_NAMES := DATA_W NUM_TAGS NUM_SEGS NUM_RIDS P_HDR_DEPTH P_DATA_BEATS NP_DEPTH CPL_HDR_DEPTH \
   CPL_DATA_BEATS CPL_TIMEOUT_RESET
-GL_RUN ?= posted:11:posted
 gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
   [ "$$1" = $(1) ] && echo $$2; shift 2; done)
 GL_TB_PARAMS = $(foreach name,$(GL_TB_NAMES),-G$(name)=$(call gl_value,$(name)))
 
-.PHONY: gl-netlist gl-cells gl-flat gl-test gl-xcheck
+.PHONY: gl-netlist gl-cells gl-flat gl-test gl-rtl gl-xcheck
 
 # Check the netlist and cell models, and give the netlist the testbench's parameters
 gl-netlist:
@@ -125,24 +124,48 @@ gl-flat: gl-netlist gl-cells
 # Run one top-level test on the flattened netlist with Verilator
 # The model is compiled at -O0. At -O1 the compiler had not finished the two 30 MB units
 # after 10 minutes, and at -O0 it builds in about 5 minutes and still simulates about
-# 400 cycles a second under traffic, so the posted test takes 10 seconds.
+# 400 cycles a second under traffic.
+# The default run takes writes and split completions out through transmit channels that are
+# ready in 70% and 80% of cycles, and it fails unless both kinds of TLP were held in mid-TLP.
+GL_RUN ?= backpressure:11:posted+reads
+GL_VERILATOR = verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+  -Wno-style -O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module bn_tb_top $(GL_TB_PARAMS)
+GL_TB_SOURCES = dv/gl/bn_gl_stall_count.sv $(DV_TB_FILES) dv/tb/bn_tb_top.sv
+
+# Run GL_RUN in one build folder, then check its verdicts and its stalls inside a TLP
+define GL_RUN_CHECK
+	@echo "$(1): run $(GL_RUN)"
+	@dv/tests/run_sim.sh $(2) $(1) $(call dv_word,$(GL_RUN),1) $(call dv_word,$(GL_RUN),2) \
+	  $(subst +,$(dv_comma),$(call dv_word,$(GL_RUN),3)) $(DV_LIMIT_US) \
+	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex
+	@log=$(2)/$(call dv_word,$(GL_RUN),1).log; result=$(2)/$(call dv_word,$(GL_RUN),1).result; \
+	  grep -E "TLPs|scoreboard|^gl_stall" $$log | tail -8; \
+	  grep -q "^PASSED" $$result && ! grep -qv "^PASSED" $$result || exit 1; \
+	  awk '/^gl_stall:/ { posted += $$4; completion += $$6; lines++ } \
+	    END { printf "$(1): %d posted and %d completion cycles stalled inside a TLP\n", \
+	      posted, completion; exit !(lines == 2 && posted > 0 && completion > 0) }' $$log \
+	  || { echo "$(1): FAIL the run held no posted or no completion TLP in mid-TLP"; exit 1; }
+endef
+
 gl-test: gl-flat
 	@rm -rf $(GL_BUILD)/test
 	@mkdir -p $(GL_BUILD)/test
 	@echo "gl-test: verilator build, log in $(GL_BUILD)/test/build.log"
-	@verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-	  -O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests \
-	  --top-module bn_tb_top $(GL_TB_PARAMS) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv \
-	  dv/gl/asap7_icg.v $(GL_MODELS) $(GL_BUILD)/bn_top_flat.v \
-	  $(DV_TB_FILES) dv/tb/bn_tb_top.sv > $(GL_BUILD)/test/build.log 2>&1 \
+	@$(GL_VERILATOR) --Mdir $(GL_BUILD)/test rtl/bn_pkg.sv dv/gl/asap7_icg.v $(GL_MODELS) \
+	  $(GL_BUILD)/bn_top_flat.v $(GL_TB_SOURCES) > $(GL_BUILD)/test/build.log 2>&1 \
 	  || { tail -20 $(GL_BUILD)/test/build.log; echo "gl-test: build failed"; exit 1; }
-	@echo "gl-test: run $(GL_RUN)"
-	@dv/tests/run_sim.sh $(GL_BUILD)/test gl $(call dv_word,$(GL_RUN),1) $(call dv_word,$(GL_RUN),2) \
-	  $(subst +,$(dv_comma),$(call dv_word,$(GL_RUN),3)) $(DV_LIMIT_US) \
-	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex
-	@result=$(GL_BUILD)/test/$(call dv_word,$(GL_RUN),1).result; \
-	  grep -q "^PASSED" $$result && ! grep -qv "^PASSED" $$result
+	$(call GL_RUN_CHECK,gl-test,$(GL_BUILD)/test)
+
+# Run the same test on the RTL at the netlist's sizes, to compare with gl-test
+gl-rtl:
+	@rm -rf $(GL_BUILD)/rtl
+	@mkdir -p $(GL_BUILD)/rtl
+	@echo "gl-rtl: verilator build, log in $(GL_BUILD)/rtl/build.log"
+	@$(GL_VERILATOR) -y rtl --Mdir $(GL_BUILD)/rtl $(RTL_FILES) $(DV_CHK_FILES) $(GL_TB_SOURCES) \
+	  > $(GL_BUILD)/rtl/build.log 2>&1 \
+	  || { tail -20 $(GL_BUILD)/rtl/build.log; echo "gl-rtl: build failed"; exit 1; }
+	$(call GL_RUN_CHECK,gl-rtl,$(GL_BUILD)/rtl)
 
 # Start the netlist from X in Icarus and check the control outputs after reset
 gl-xcheck: gl-netlist
