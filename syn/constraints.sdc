@@ -89,12 +89,16 @@ set crossing_b [concat $crossing_b [get_cells -quiet {
 # The clocks come from separate controllers with no fixed phase. Every path between them
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
 # configuration bit), at the set chain of a bn_rst_catch, or at the read register of a
-# dual-clock array. The set chain reaches its own bn_sync through its set pins, so the
-# first stage of that bn_sync is a receiver too. These paths are held to one period of data
-# path delay, without clock latency. A Gray count then changes at its receiver one bit at a
-# time, and array data have settled before the published count that releases their read
-# has passed the receiver's two synchronizer stages. The lists hold every synchronizer
-# stage, but only the chain and the first stage after it have a path from the other clock.
+# dual-clock array built from flops. The set chain reaches its own bn_sync through its set
+# pins, so the first stage of that bn_sync is a receiver too. These paths are held to one
+# period of data path delay, without clock latency. A Gray count then changes at its
+# receiver one bit at a time, and array data have settled before the published count that
+# releases their read has passed the receiver's two synchronizer stages. The lists hold
+# every synchronizer stage, but only the chain and the first stage after it have a path
+# from the other clock.
+# The posted and completion data arrays are fakeregfile macros. Their write pins are timed
+# to wclk and rdata_out from rclk, and their Liberty has no arc from one clock to the
+# other, so they end no crossing path. The same published count guards their reads.
 set_max_delay -ignore_clock_latency -from [get_clocks clk_b] -to $crossing_a $clk_period
 set_max_delay -ignore_clock_latency -from [get_clocks clk_a] -to $crossing_b $clk_period
 

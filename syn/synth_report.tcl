@@ -48,15 +48,22 @@ if {[llength $reset_cells] > 0} {
 # Find unclocked registers and unconstrained endpoints
 check_setup -verbose -unconstrained_endpoints -no_clock -generated_clocks -loops
 
-# Count cells and macros
-set macros 0
+# Count cells, flops and macros
+set rams 0
+set regfiles 0
+set flops 0
 set cells [get_cells *]
 foreach cell $cells {
-  if {[string match fakeram* [get_property $cell ref_name]]} {
-    incr macros
+  set ref [get_property $cell ref_name]
+  if {[string match fakeram* $ref]} {
+    incr rams
+  } elseif {[string match fakeregfile* $ref]} {
+    incr regfiles
+  } elseif {[string match DFF* $ref]} {
+    incr flops
   }
 }
-puts "synth: [llength $cells] cells, $macros macros"
+puts "synth: [llength $cells] cells, $flops flops, $rams SRAM macros, $regfiles register file macros"
 
 # Report the worst setup path of each clock
 report_worst_slack -max -digits 1
