@@ -2,9 +2,10 @@
 
 # Run as: yosys -c syn/units.tcl, with UNITS_DIR naming the output folder.
 # The design is mapped to generic gates without flattening, so the cell counts
-# are Yosys gates rather than ASAP7 cells. Flops are counted in bits. If
-# UNITS_NETLIST names the flattened netlist of make synth, its ASAP7 flops are
-# also counted per instance, from the instance names that the flow keeps.
+# are Yosys gates rather than ASAP7 cells. Flops are counted in bits, and
+# macros are the memory macros among the cells. If UNITS_NETLIST names the
+# flattened netlist of make synth, its ASAP7 flops and macros are also counted
+# per instance, from the instance names that the flow keeps.
 yosys -import
 
 set out_dir [expr {[info exists ::env(UNITS_DIR)] ? $::env(UNITS_DIR) : "build/syn/units"}]
@@ -34,6 +35,10 @@ endmodule
 module fakeram7_256x32 (input clk, input ce_in, input we_in, input [7:0] addr_in,
                         input [31:0] wd_in, output [31:0] rd_out);
 endmodule
+module fakeregfile_64x64 (input wclk, input wen_in, input [5:0] waddr_in,
+                          input [63:0] wdata_in, input [63:0] wmask_in, input rclk,
+                          input ren_in, input [5:0] raddr_in, output [63:0] rdata_out);
+endmodule
 }
 close $stubs
 read_verilog -lib $out_dir/stubs.v
@@ -50,6 +55,7 @@ tee -q -o $out_dir/stat.txt stat -hierarchy
 proc unit_counts {lines module} {
   set cells 0
   set flops 0
+  set macros 0
   set inside 0
   foreach line $lines {
     if {[regexp {^=== (.+) ===} $line -> name]} {
@@ -58,50 +64,55 @@ proc unit_counts {lines module} {
       set cells $count
     } elseif {$inside && [regexp {^\s+(\d+)\s+\S+\s+\$_\S*DFF\S*$} $line -> count]} {
       incr flops $count
+    } elseif {$inside && [regexp {^\s+(\d+)\s+\S+\s+fake(ram|regfile)\S+$} $line -> count]} {
+      incr macros $count
     }
   }
   if {$cells == 0} {
     error "units: no statistics for $module"
   }
-  return [list $cells $flops]
+  return [list $cells $flops $macros]
 }
 
 set fh [open $out_dir/stat.txt]
 set lines [split [read $fh] "\n"]
 close $fh
 
-# Count the ASAP7 flops of the synthesized netlist by instance prefix
+# Count the ASAP7 flops and macros of the synthesized netlist by instance prefix
 set asap7 [dict create]
 if {[info exists ::env(UNITS_NETLIST)]} {
   puts "units: reading $::env(UNITS_NETLIST)"
   set fh [open $::env(UNITS_NETLIST)]
   while {[gets $fh line] >= 0} {
-    if {[regexp {^  DFF\S* \\(u_[a-z_]+)\.} $line -> inst]} {
-      dict incr asap7 $inst
-    } elseif {[regexp {^  DFF\S* } $line]} {
-      dict incr asap7 unnamed
+    if {![regexp {^  (DFF|fakeram|fakeregfile)\S* (\S+)} $line -> kind name]} {
+      continue
     }
+    set kind [expr {$kind eq "DFF" ? "flops" : "macros"}]
+    if {![regexp {^\\(u_[a-z_]+)\.} $name -> inst]} {
+      set inst unnamed
+    }
+    dict incr asap7 $kind,$inst
+    dict incr asap7 $kind,bn_top
   }
   close $fh
 }
 
-proc asap7_flops {asap7 inst} {
+proc asap7_count {asap7 kind inst} {
   if {[dict size $asap7] == 0} {
     return "-"
   }
-  if {$inst eq "bn_top"} {
-    return [tcl::mathop::+ {*}[dict values $asap7]]
-  }
-  return [expr {[dict exists $asap7 $inst] ? [dict get $asap7 $inst] : 0}]
+  return [expr {[dict exists $asap7 $kind,$inst] ? [dict get $asap7 $kind,$inst] : 0}]
 }
 
 # Write the table
 set table [open $out_dir/units.txt w]
-puts $table [format "%-10s %10s %10s %12s" instance cells flops "asap7 flops"]
+puts $table [format "%-10s %10s %10s %8s %12s %12s" instance cells flops macros "asap7 flops" \
+  "asap7 macros"]
 foreach inst [concat {*}[lmap {type a b} $units {list $a $b}] bn_top] {
   set module [expr {$inst eq "bn_top" ? "bn_top" : "[dict get $types $inst]\$bn_top.$inst"}]
-  lassign [unit_counts $lines $module] cells flops
-  set row [format "%-10s %10d %10d %12s" $inst $cells $flops [asap7_flops $asap7 $inst]]
+  lassign [unit_counts $lines $module] cells flops macros
+  set row [format "%-10s %10d %10d %8d %12s %12s" $inst $cells $flops $macros \
+    [asap7_count $asap7 flops $inst] [asap7_count $asap7 macros $inst]]
   puts $table $row
   puts "units: $row"
 }
