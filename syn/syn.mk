@@ -33,8 +33,8 @@ units:
 # Run the whole layout flow at both corners, then check the result
 # This stays outside CI and takes hours. TOP_PARAMS builds a reduced size from the same
 # config and constraints, and SYN_DESIGN lays out a one-clock unit alone (bn_regs, say).
-# Even the reduced top of GL_TOP_PARAMS synthesizes to about 296,000 cells, because every
-# ordering queue keeps a 512-byte TLP in flops.
+# The reduced top of GL_TOP_PARAMS synthesizes to about 184,000 cells with the ordering data
+# arrays in register file macros.
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
@@ -71,7 +71,7 @@ gl_value = $(shell set -- $(GL_TOP_PARAMS); while [ $$# -gt 1 ]; do \
   [ "$$1" = $(1) ] && echo $$2; shift 2; done)
 GL_TB_PARAMS = $(foreach name,$(GL_TB_NAMES),-G$(name)=$(call gl_value,$(name)))
 
-.PHONY: gl-netlist gl-cells gl-flat gl-test gl-rtl gl-xcheck
+.PHONY: gl-netlist gl-cells gl-flat gl-test gl-rtl gl-compare gl-xcheck
 
 # Check the netlist and cell models, and give the netlist the testbench's parameters
 gl-netlist:
@@ -100,11 +100,11 @@ gl-cells:
 	  || { tail -20 $(GL_BUILD)/cells.log; echo "gl-cells: yosys failed"; exit 1; }
 
 # Flatten the netlist onto the cell functions, keeping the clock gates and macros
-# Verilator had not finished elaborating the 296,000 cell instances after 50 minutes, and it
-# reads the same logic as one module of gates in about 10. The nets that the testbench
-# watches are kept by name, and the parameters go back on the module line. Yosys warns of a
-# complex asynchronous reset in the set-reset flop of the reset synchronizers, and it keeps
-# the Liberty priority of set over reset.
+# Verilator had not finished elaborating the 296,000 cell instances of an earlier netlist
+# after 50 minutes, and it reads the same logic as one module of gates in about 10. The nets
+# that the testbench watches are kept by name, and the parameters go back on the module line.
+# Yosys warns of a complex asynchronous reset in the set-reset flop of the reset synchronizers,
+# and it keeps the Liberty priority of set over reset.
 GL_WATCHED = a_rst b_rst a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_in_a ba_quarantine_in_b
 
 gl-flat: gl-netlist gl-cells
@@ -121,12 +121,13 @@ gl-flat: gl-netlist gl-cells
 	  || { echo "gl-flat: net $$net lost in flattening"; exit 1; }; done
 	@grep -E '^ +[0-9]+ +(cells|.(and|or|not|dff|dffsr))$$' $(GL_BUILD)/flat.log | tail -6
 
-# Run one top-level test on the flattened netlist with Verilator
+# Run top-level tests on the flattened netlist with Verilator
 # The model is compiled at -O0. At -O1 the compiler had not finished the two 30 MB units
-# after 10 minutes, and at -O0 it builds in about 5 minutes and still simulates about
-# 400 cycles a second under traffic.
+# after 10 minutes, and at -O0 it builds in 5 to 15 minutes and still simulates about
+# 230 cycles a second under traffic beside other work.
 # The default run takes writes and split completions out through transmit channels that are
 # ready in 70% and 80% of cycles, and it fails unless both kinds of TLP were held in mid-TLP.
+# Each run prints its transmit cycles, which gl-compare checks against the RTL run.
 GL_RUN ?= backpressure:11:posted+reads
 GL_VERILATOR = verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
   -Wno-style -O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
@@ -138,7 +139,7 @@ define GL_RUN_CHECK
 	@echo "$(1): run $(GL_RUN)"
 	@dv/tests/run_sim.sh $(2) $(1) $(call dv_word,$(GL_RUN),1) $(call dv_word,$(GL_RUN),2) \
 	  $(subst +,$(dv_comma),$(call dv_word,$(GL_RUN),3)) $(DV_LIMIT_US) \
-	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex
+	  +VECTORS=$(CURDIR)/dv/tests/cases/xlat_vectors.hex +GL_TRACE
 	@log=$(2)/$(call dv_word,$(GL_RUN),1).log; result=$(2)/$(call dv_word,$(GL_RUN),1).result; \
 	  grep -E "TLPs|scoreboard|^gl_stall" $$log | tail -8; \
 	  grep -q "^PASSED" $$result && ! grep -qv "^PASSED" $$result || exit 1; \
@@ -157,15 +158,33 @@ gl-test: gl-flat
 	  || { tail -20 $(GL_BUILD)/test/build.log; echo "gl-test: build failed"; exit 1; }
 	$(call GL_RUN_CHECK,gl-test,$(GL_BUILD)/test)
 
-# Run the same test on the RTL at the netlist's sizes, to compare with gl-test
+# Run the same test on the RTL at the netlist's sizes, for gl-compare
 gl-rtl:
 	@rm -rf $(GL_BUILD)/rtl
 	@mkdir -p $(GL_BUILD)/rtl
 	@echo "gl-rtl: verilator build, log in $(GL_BUILD)/rtl/build.log"
-	@$(GL_VERILATOR) -y rtl --Mdir $(GL_BUILD)/rtl $(RTL_FILES) $(DV_CHK_FILES) $(GL_TB_SOURCES) \
+	@$(GL_VERILATOR) -y rtl +define+BN_GL_CBUF_BYTES=$(call gl_value,CBUF_BYTES) \
+	  --Mdir $(GL_BUILD)/rtl $(RTL_FILES) $(DV_CHK_FILES) dv/gl/bn_gl_rtl_sizes.sv $(GL_TB_SOURCES) \
 	  > $(GL_BUILD)/rtl/build.log 2>&1 \
 	  || { tail -20 $(GL_BUILD)/rtl/build.log; echo "gl-rtl: build failed"; exit 1; }
 	$(call GL_RUN_CHECK,gl-rtl,$(GL_BUILD)/rtl)
+
+# Compare the transmit cycles of the last gl-test and gl-rtl runs
+gl-compare:
+	@run=$(call dv_word,$(GL_RUN),1); \
+	  for dir in test rtl; do \
+	    grep "^gl_trace:" $(GL_BUILD)/$$dir/$$run.log > $(GL_BUILD)/$$dir/$$run.trace || { \
+	      echo "gl-compare: no transmit trace in $(GL_BUILD)/$$dir, run gl-test and gl-rtl first"; \
+	      exit 1; }; \
+	  done; \
+	  if cmp -s $(GL_BUILD)/test/$$run.trace $(GL_BUILD)/rtl/$$run.trace; then \
+	    cycles=$$(wc -l < $(GL_BUILD)/test/$$run.trace); \
+	    echo "gl-compare: $$cycles cycles with a transmit valid, equal in both runs"; \
+	  else \
+	    diff $(GL_BUILD)/rtl/$$run.trace $(GL_BUILD)/test/$$run.trace | head -10; \
+	    echo "gl-compare: FAIL the netlist and the RTL transmit in different cycles"; \
+	    exit 1; \
+	  fi
 
 # Start the netlist from X in Icarus and check the control outputs after reset
 gl-xcheck: gl-netlist

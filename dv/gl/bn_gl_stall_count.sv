@@ -16,6 +16,7 @@ module bn_gl_stall_count (
   logic taken;
   int unsigned p_stalls = 0;
   int unsigned cpl_stalls = 0;
+  bit trace;
 
   assign taken = (tx_p_valid && tx_p_ready) || (tx_np_valid && tx_np_ready)
       || (tx_cpl_valid && tx_cpl_ready);
@@ -33,6 +34,16 @@ module bn_gl_stall_count (
   always @(posedge clk) begin
     if (rst_n && in_tlp && tx_p_valid && !tx_p_ready) p_stalls++;
     if (rst_n && in_tlp && tx_cpl_valid && !tx_cpl_ready) cpl_stalls++;
+  end
+
+  // Print every cycle with a transmit valid under +GL_TRACE, so that two runs can be compared
+  initial trace = $test$plusargs("GL_TRACE");
+
+  always @(posedge clk) begin
+    if (trace && rst_n && (tx_p_valid || tx_np_valid || tx_cpl_valid)) begin
+      $display("gl_trace: %m %0t valid %b%b%b ready %b%b%b eop %b", $time, tx_p_valid, tx_np_valid,
+               tx_cpl_valid, tx_p_ready, tx_np_ready, tx_cpl_ready, tx_eop);
+    end
   end
 
   final begin
