@@ -689,34 +689,98 @@ Synthesis checks
 placement. On the top it first checks the constraints: every port must have a
 minimum and a maximum delay, no endpoint may be unconstrained, and every path
 between ``clk_a`` and ``clk_b`` must end at a crossing register under its
-maximum delay. The run fails otherwise and names each path. On the reduced top
-of ``GL_TOP_PARAMS`` it found 720 crossing endpoints each way, all under their
-exceptions, once the reset catches of the held-reset handshakes that synthesis
-does not merge into the top's own catches were added to the lists.
+maximum delay. The run fails otherwise and names each path.
+
+The posted and completion data arrays of bn_ord are ``fakeregfile_64x64``
+macros under synthesis, one per 64-bit lane. Their write pins are timed to
+the write clock and ``rdata_out`` from the read clock, and the macro's Liberty
+has no arc between the two clocks, so the array crossing is no longer a path
+in the netlist. Only the header and order arrays, which stay in flops, still
+end a crossing at a read register. A query of the reduced netlist showed a
+lane's ``wdata_in``, ``waddr_in`` and ``wen_in`` checked against the write
+clock and its ``rdata_out`` starting a path on the read clock.
+
+===================== ============================ ============================
+Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
+===================== ============================ ============================
+Cells                 384,413                      183,523
+Flops                 62,958                       32,916
+SRAM macros           24                           32
+Register file macros  32                           8
+Worst setup slack     +550.4 ps                    +593.9 ps
+Crossing endpoints    465 each way, all excepted   464 each way, all excepted
+===================== ============================ ============================
+
+The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
+Both sizes were first run before a rewrite of the macro condition in
+bn_rf_2c. The reduced top was run again after it and gave the same netlist
+apart from source line attributes, with the same figures. The full size was
+not run again.
+Before the data arrays became macros, the reduced top had 300,045 cells,
+53,908 flops and 720 crossing endpoints each way. Both runs also list six
+endpoints that only the reset tree reaches (the last two stages of each reset
+synchronizer and one ready flop of each bn_npt ingress), which are left
+untimed before placement on purpose.
 
 Gate-level runs
 ===============
 
-Two checks run outside CI on the synthesized netlist of the reduced top, whose
-sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
-``make synth`` run of those sizes, or run ``make synth
+The gate-level checks run outside CI on the synthesized netlist of the reduced
+top, whose sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at
+a ``make synth`` run of those sizes, or run ``make synth
 'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. That synthesis
-takes about 20 minutes and 1.5 GB.
+took 443 CPU-seconds and 0.73 GB, and the full-size one 1,007 CPU-seconds and
+1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
-models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
-cycles from an unknown state and then released, and the 12 control outputs of
-each side are sampled before every rising edge for 400 cycles. The check
-passes when no sample is unknown. The build and run take about 3 minutes and
-3 GB.
+models and the fakeram7 and fakeregfile models from ``dv/gl``. Both resets are
+held for 16 cycles from an unknown state and then released, and the 12 control
+outputs of each side are sampled before every rising edge for 400 cycles. The
+check passes when no sample is unknown. The build and run take about 3
+minutes and 3 GB.
 
 ``make gl-test`` writes plain cell models from the Liberty functions and
 flattens the netlist onto them with Yosys. The clock gates and memory macros
 stay as instances. The netlist takes the testbench's sizes, queue depths
 included, as parameters at the values it was synthesized with. It then runs
-one top-level test (GL_RUN, posted by default) in Verilator against the same
-reference model as the RTL runs. The build takes 12 to 20 minutes and 4 GB,
-most of it in flattening and Verilator.
+GL_RUN in Verilator against the same reference model as the RTL runs. The
+default run is the posted test, whose transmit channels are ready in 70% of
+cycles, the reads test, whose channels are ready in 80% of cycles and whose
+completions are split at 64 bytes, and tx_stall, whose posted and completion
+channels are ready in 25% of cycles. A counter bound into each side of
+the testbench counts the cycles in which a started posted or completion TLP
+waits for ready, and the run fails unless both counts are above zero. The
+gate-level build takes about 25 minutes and 4 GB, most of it in flattening and
+Verilator.
+
+``make gl-rtl`` runs the same tests on the RTL at the netlist's sizes. The
+testbench passes no completion buffer size to bn_top, so ``dv/gl`` sets it
+for this build alone. Both runs print every cycle in which a side presents a
+transmit valid, with the valids, readies and end flag, and ``make
+gl-compare`` fails unless the two lists are equal.
+
+===================== ============================== ==============================
+Figure                ``make gl-test`` (netlist)     ``make gl-rtl`` (RTL)
+===================== ============================== ==============================
+posted                passed, 216 TLPs matched       passed, 216 TLPs matched
+reads                 passed, 585 TLPs matched       passed, 585 TLPs matched
+tx_stall              passed, 144 TLPs matched       passed, 144 TLPs matched
+Scoreboard errors     0                              0
+Check failures        0                              0
+Protocol violations   0                              0
+Posted stalls         5,099 cycles                   5,099 cycles
+Completion stalls     4,751 cycles                   4,751 cycles
+Simulation wall time  59 s                           19 s
+===================== ============================== ==============================
+
+``make gl-compare`` found the 19,133 cycles with a transmit valid equal in the
+two runs. An RTL run left at the default 32 KB buffer differed from the
+netlist in the reads test, where it forwarded a read about 185 cycles earlier
+than the 8 KB netlist, which waited for buffer space.
+
+``make gl-xcheck`` passed on the same netlist with 0 unknown samples in 400
+cycles. Neither check has been run on a routed netlist or on the full-size
+netlist.
 
 A register array that is reset in a loop can be mapped by synthesis to a
 memory whose reset is one of its write ports. Each flop then takes its reset
@@ -726,11 +790,11 @@ silicon. The tag ages of bn_npt_tags failed the X check this way (the next
 state of some age bits reduced to ``age & ~age`` under reset), so they are now
 a packed register of their own with reset ahead of the counter. A Yosys
 equivalence run (equiv_induct, not kept in the repository) showed the new
-bn_npt_tags equal to the old one at 4 and 8 tags. The present reduced netlist
-still has 1,902 flops in such arrays (the other tag fields, the drain queues
-of bn_npt and queues of bn_ord). They pass the check, but a later netlist can
-bring the same failure back on one of them, so run the X check after every
-change that reaches synthesis.
+bn_npt_tags equal to the old one at 4 and 8 tags. An earlier reduced netlist
+had 1,902 flops in such arrays (the other tag fields, the drain queues of
+bn_npt and queues of bn_ord), which have not been counted again. They pass
+the check, but a later netlist can bring the same failure back on one of them,
+so run the X check after every change that reaches synthesis.
 
 Mutants
 =======

@@ -125,10 +125,10 @@ gl-flat: gl-netlist gl-cells
 # The model is compiled at -O0. At -O1 the compiler had not finished the two 30 MB units
 # after 10 minutes, and at -O0 it builds in 5 to 15 minutes and still simulates about
 # 230 cycles a second under traffic beside other work.
-# The default run takes writes and split completions out through transmit channels that are
-# ready in 70% and 80% of cycles, and it fails unless both kinds of TLP were held in mid-TLP.
+# The default run takes writes and completions out through transmit channels that are ready
+# in 70%, 80% and 25% of cycles, and it fails unless both kinds of TLP were held in mid-TLP.
 # Each run prints its transmit cycles, which gl-compare checks against the RTL run.
-GL_RUN ?= backpressure:11:posted+reads
+GL_RUN ?= backpressure:11:posted+reads+tx_stall
 GL_VERILATOR = verilator -j 2 --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
   -Wno-style -O1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --x-assign unique --x-initial unique -Irtl -Idv/tb -Idv/tests --top-module bn_tb_top $(GL_TB_PARAMS)

@@ -55,7 +55,7 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 | dv/regmap | Test that the register header and the RTL package agree |
 | dv/chk, dv/coverage | Bound property checkers, cover points and the coverage target |
 | dv/mutants | Mutant table (deliberate test bugs) and its scripts |
-| dv/gl | Memory models and the reset check for the gate-level runs |
+| dv/gl | Memory models, the reset check and the transmit stall counter of the gate-level runs |
 | formal, model | SymbiYosys proofs and Murphi models |
 | syn | Elaboration check, OpenROAD flow configuration, constraints and the layout report check |
 | doc, sw | Documents and the C register header |
@@ -90,9 +90,9 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
-| `make units` | Cells and flops per unit instance, after `make synth` (outside CI) |
+| `make units` | Cells, flops and macros per unit instance, after `make synth` (outside CI) |
 | `make pnr` | The layout flow at both corners and the check of its reports (outside CI). `TOP_PARAMS` sets a reduced size, `SYN_DESIGN` lays out one unit alone |
-| `make gl-xcheck`, `make gl-test` | The synthesized netlist of the reduced top leaving reset from X in Icarus, and one top-level test on it in Verilator (outside CI) |
+| `make gl-xcheck`, `make gl-test`, `make gl-rtl`, `make gl-compare` | The synthesized netlist of the reduced top leaving reset from X in Icarus, the posted, reads and tx_stall tests under transmit backpressure on it in Verilator, the same tests on the RTL at its sizes, and a cycle comparison of the two runs' transmit ports (outside CI) |
 | `make DV_CONFIGS=min test-top` | The link-down and flush tests at the smallest queue depths (outside CI) |
 
 ## Measured results
@@ -122,10 +122,11 @@ targets are the requirements' figures.
 | Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 300,045 cells, 32 SRAM macros, 53,908 flops, worst setup slack +564.9 ps at the slow corner before placement, 720 crossing endpoints each way all under their exceptions | `make synth TOP_PARAMS=...` |
-| One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, on the netlist before the reset catch and the reset cleanup of the read-half output stages (not compared with an RTL run at the same sizes) | `make gl-test` |
-| Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles | `make gl-xcheck` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 384,413 cells, 62,958 flops, 24 SRAM macros and 32 register file macros, worst setup slack +550.4 ps at the slow corner before placement, 465 crossing endpoints each way all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 183,523 cells, 32,916 flops, 32 SRAM macros and 8 register file macros, worst setup slack +593.9 ps at the slow corner before placement, 464 crossing endpoints each way all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 585 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,099 posted and 4,751 completion cycles stalled inside a TLP | `make gl-test` |
+| The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,133 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
+| Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
 | Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
 
 ### Layout
@@ -171,24 +172,28 @@ outside the two bn_ord. The crossings and top-level ports are therefore timed on
 synthesis, where `make synth` stops if a port lacks either delay or a path between the two
 clocks ends outside the crossing lists of `syn/constraints.sdc`.
 
-### Cells and flops per unit
+### Cells, flops and macros per unit
 
 `make units` maps the full-size design to generic Yosys gates without flattening and counts
-each unit instance, including its submodules. The last column counts the ASAP7 flops of the
-flattened `make synth` netlist by instance name. Both were run on the RTL before the last
-bn_npt, bn_pm and handshake fixes, which add about 1,150 flops to each bn_npt for its deeper
-refusal queue.
+each unit instance, including its submodules. The ASAP7 flops are counted in the flattened
+`make synth` netlist by instance name, and its macros per instance agree with the generic
+count. Of the 142 ASAP7 flops outside the units, 52 are the top's synchronizers, reset catches
+and link-down registers, and 90 lost their names in synthesis.
 
-| Instance | Generic cells | Flops (bits) | ASAP7 flops |
-|---|---|---|---|
-| u_rx_a, u_rx_b | 2,495 | 1,221 | 1,217 and 1,168 |
-| u_xlat_a, u_xlat_b | 7,819 and 7,795 | 1,254 | 1,114 and 1,163 |
-| u_ord_ab, u_ord_ba | 61,529 and 61,525 | 26,314 | 22,570 |
-| u_npt_ab, u_npt_ba | 54,620 and 54,521 | 11,998 | 11,653 |
-| u_tx_a, u_tx_b | 26,526 and 26,520 | 7,008 | 6,662 |
-| u_regs_a, u_regs_b | 22,520 and 22,469 | 5,273 | 5,270 |
-| u_pm_a, u_pm_b | 83 | 10 | 10 |
-| bn_top | 351,060 | 106,212 | 97,130 |
+| Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
+|---|---|---|---|---|
+| u_rx_a, u_rx_b | 2,495 | 1,221 | 0 | 1,217 and 1,168 |
+| u_xlat_a, u_xlat_b | 7,819 and 8,037 | 1,254 | 0 | 1,114 and 1,163 |
+| u_ord_ab, u_ord_ba | 21,497 | 8,912 | 16 fakeregfile_64x64 | 5,160 and 5,164 |
+| u_npt_ab, u_npt_ba | 55,367 and 54,855 | 12,583 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,972 |
+| u_tx_a, u_tx_b | 26,526 and 26,520 | 7,008 | 0 | 6,662 |
+| u_regs_a, u_regs_b | 22,444 and 22,436 | 5,273 | 0 | 5,270 |
+| u_pm_a, u_pm_b | 85 | 11 | 0 | 11 |
+| bn_top | 272,224 | 72,584 | 56 | 62,958 |
+
+Before its data arrays became macros, each bn_ord took 61,529 generic cells, 26,314 flop bits
+and 22,570 ASAP7 flops, and bn_top 351,060 generic cells and 97,130 ASAP7 flops, measured by
+the same targets on the RTL before the last bn_npt, bn_pm and handshake fixes.
 
 ## Known issues
 
@@ -237,24 +242,25 @@ not passed on every unit and one known issue can act on stale state.
   largest shares. The CI of the default `mutants-npt` share took 776 s and 4,339 CPU-seconds
   on eight otherwise idle cores, which is at least 36 minutes on two cores. It has not been run
   on two cores.
-- Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of the reduced top netlist (counted
-  before the last reset changes) sit in
+- Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of an earlier reduced top netlist
+  (counted before the last reset changes and not counted again) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
   queues of bn_ord). Synthesis maps such an array to a memory with reset as a write port, so each
   flop takes its reset only under its write enable. The tag ages failed the check in that form
   and were moved out of the tag arrays. The others pass today, but a later netlist can hold one
   of them unknown through reset in a four-state simulator.
-- Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
-  reduced top. The routed netlists have not been simulated.
+- Gate-level test: `make gl-test` runs the posted, reads and tx_stall tests on the synthesized
+  netlist of the reduced top only. The full-size and routed netlists have not been simulated.
 - The refusal queue of bn_npt_drain holds NP_DEPTH entries on the argument that the peer's
   ingress sees the link down before released non-posted slots return to it. refusal_window
   admits reads in the 0 to 11 cycles between returned slots and the far link going down, with
   the requester's completion ready low, and every read gets one UR completion. It runs only at
   NP_DEPTH 8, in one direction and with the clocks 0.5% apart, and no proof covers the window.
 - The build at the smallest queue depths runs outside CI.
-- Flops: the full-size netlist held 97,130 flops before the refusal queues grew. Cutting the
-  posted and completion header queues to their minimum (4 and 6) brought it to 93,198 but broke
-  the local containment bound at that time, so those depths stay at 8.
+- Flops: the full-size netlist holds 62,958 flops now that the ordering data arrays are register
+  file macros. Cutting the posted and completion header queues to their minimum (4 and 6) took
+  an earlier netlist from 97,130 to 93,198 flops but broke the local containment bound at that
+  time, so those depths stay at 8.
 - bn_tx presents a first beat only on a channel that was ready in the previous cycle, as the
   specification states, so a controller that pulses ready for single cycles gets less than full
   rate.
