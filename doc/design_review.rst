@@ -11,7 +11,7 @@ cases L-1 and L-2 were found later, while the held reset of the crossings was
 proved and built, and the cases T-1 to T-5 were found by top-level tests
 written from the specification and by the timing constraints. The cases P-1
 to P-5 were found later by proofs, unit tests, the random test and the
-stopped-clock reset test. The design was changed to fix each of them, and P-4
+stopped-clock reset test, and P-6 by reading the refusal path. The design was changed to fix each of them, and P-4
 is fixed only in part. The Bernina-NTB interface specification
 describes the design as fixed.
 
@@ -362,3 +362,19 @@ that no test reaches yet is marked as not yet covered.
        was stopped until the clock returns. Every unit of the other side
        sees it through one synchronous signal, so the reads are orphaned.
      - make test-top: stopped_reset
+   * - P-6
+     - The refusal queue's depth of NP_DEPTH rested on the other side
+       seeing the link down before the slots freed by refusals reach it,
+       which no rule enforces at every clock ratio. Refusals made while bus
+       mastering is off also stay queued while the requester takes no
+       completions. Either way a read refused at the start of containment
+       finds the queue full and waits on the requester side, past the local
+       containment bound.
+     - Bound missed
+     - A read refused toward a requester that is up keeps its non-posted
+       slot until its UR completion leaves bn_npt. bn_ord returns these
+       slots on a count of their own, apart from the retired count that
+       keeps the write half busy. The queue then never holds more refusals
+       than NP_DEPTH, and bn_npt takes every refusal at once.
+     - make test-npt: refuse_slots, refuse_during_flush (a_refuse_fits
+       assertion). make test-top: refusal_window, down_drain

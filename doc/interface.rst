@@ -298,7 +298,9 @@ channel's ready high until the last beat.
        for the largest write that the other side's max payload size allows
    * - NP
      - The non-posted queue toward the other side has a free slot and this
-       side has a free generated-completion slot
+       side has a free generated-completion slot. A read refused at the
+       other side's egress keeps its slot until its UR completion has left
+       the other side's tracker toward this side.
    * - Cpl
      - The completion buffer of this side's link can take a beat
 
@@ -1289,7 +1291,10 @@ Local containment is bounded in x's cycles, independently of side y. Every
 posted TLP and completion queued toward x is discarded (posted ones are
 counted in x's CNT_PEER_DROP), every read queued toward x is refused, and
 every tag outstanding on x's link is marked as owed a UR completion in one
-cycle. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+cycle. A refusal is taken in the cycle it is offered, whatever y's completion
+path does. A refused read keeps its non-posted slot until its UR completion
+has left the tracker toward y, so the refusals held for y never outnumber
+NP_DEPTH and always have room. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
 CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
 reads down.
 

@@ -199,9 +199,12 @@ Refusal window test
 -------------------
 
 When a link goes down, the reads queued toward it are refused by bn_npt,
-whose refusal queue holds NP_DEPTH entries. That depth rests on the other side
-seeing the link down before the non-posted slots released by the refusals
-return to it. refusal_window tests that window. Side B's NP ready is held low,
+whose refusal queue holds NP_DEPTH entries. A refused read keeps its
+non-posted slot until its UR completion has left bn_npt, so the queue has room
+for every refusal whatever the timing of the crossings, and the a_refuse_fits
+assertion of bn_npt checks that it never overflows. refusal_window tests the
+window in which the slots and the link state cross to the requester side.
+Side B's NP ready is held low,
 so the NP queue toward B fills and further reads wait at side A. Side A's
 completion ready is low, so no UR completion can leave toward A. B's NP ready
 then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
@@ -222,7 +225,11 @@ bn_npt unit tests
 ``make test-npt`` builds ``dv/unit/npt/tb_npt.sv`` with 8, 64 and 128 tags
 and with a 128-bit data bus at 8 tags, and runs every test of
 ``dv/unit/npt/npt_tests.svh`` in each build. The bound bn_npt assertions are on
-throughout, and so is the bn_npt property checker of ``dv/chk``. It counts
+throughout, and so is the bn_npt property checker of ``dv/chk``. The testbench
+holds a non-posted slot for each refusal that bn_npt takes and frees it when
+bn_npt reports the refusal sent on, as bn_ord does, offers a refused read only
+while a slot is free, and checks every cycle that bn_npt's refusal queue holds
+as many entries as there are held slots. The property checker counts
 timer ticks only while a tag waits for its completions or is quarantined, and
 bounds the flush, delivery and release steps in between in cycles.
 
@@ -246,6 +253,7 @@ random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
 chaos                Random reads, completions, link drops, requester departures and resets
 refuse_during_flush  A full non-posted queue of reads refused during a link-down flush with the output stalled, and every owed completion delivered within the delivery bound
+refuse_slots         Refusals fill every slot with the output stalled before and through a link down, each taken at once, each slot freed as its completion leaves, and held slots returned silently when the requester leaves
 ==================== ===========================================================================
 
 Formal proofs

@@ -23,7 +23,8 @@ module bn_npt_drain_fv
     input logic any_status_bad,
     input logic any_stray,
     input logic any_out_ready,
-    input logic any_contain
+    input logic any_contain,
+    input logic any_refuse
 );
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
@@ -126,13 +127,20 @@ module bn_npt_drain_fv
 
   // Reads from bn_ord, held until taken. Under containment every read is
   // refused, one already waiting for a tag included, at most NP_DEPTH in all
-  // and with any gaps between them.
+  // and with any gaps between them. The refuse run instead refuses reads at any
+  // time, as with bus mastering off, and holds a non-posted slot for each
+  // refusal until bn_npt reports it sent on, as bn_ord does.
+  localparam bit SLOTS = CHECKS[1];
+
   logic req_valid_q;
   logic refuse_q;
   logic [1:0] req_len_q;
   logic [7:0] req_serial_q;
   logic [REFUSED_W-1:0] refused_q;
+  logic [REFUSED_W-1:0] held_q;
+  logic [REFUSED_W-1:0] held_next;
   logic refuse_open;
+  logic refuse_new;
   logic req_done;
   logic grant;
   logic [TAG_W-1:0] grant_tag;
@@ -140,7 +148,17 @@ module bn_npt_drain_fv
   assign req_done = alloc.valid && alloc.ready;
   assign grant = req_done && !alloc.refuse;
   assign grant_tag = alloc.tag[TAG_W-1:0];
-  assign refuse_open = refused_q != REFUSED_W'(NP_DEPTH);
+  assign held_next = held_q + REFUSED_W'(req_done && alloc.refuse) - REFUSED_W'(alloc.refuse_done);
+  assign refuse_open = SLOTS ? (held_next < REFUSED_W'(NP_DEPTH)) : (refused_q != REFUSED_W'(NP_DEPTH));
+  assign refuse_new = link_contain || (SLOTS && any_refuse);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -150,8 +168,8 @@ module bn_npt_drain_fv
       req_serial_q <= '0;
       refused_q <= '0;
     end else if (!req_valid_q || req_done) begin
-      req_valid_q <= any_alloc && (!link_contain || refuse_open);
-      refuse_q <= link_contain;
+      req_valid_q <= any_alloc && (SLOTS ? refuse_open : (!link_contain || refuse_open));
+      refuse_q <= refuse_new;
       req_len_q <= any_len;
       req_serial_q <= req_serial_q + 8'(req_done);
       refused_q <= refused_q + REFUSED_W'(link_contain && any_alloc && refuse_open);
@@ -263,10 +281,16 @@ module bn_npt_drain_fv
     end
   end
 
-  // A read refused under containment is taken at once, whatever the output does
+  // A refused read is taken at once, whatever the output does, and the refusal
+  // queue never overflows
   always_ff @(posedge clk) begin
-    if (CHECKS[1] && !rst && link_contain && alloc.valid && alloc.refuse) begin
-      assert (alloc.ready);
+    if (CHECKS[1] && !rst) begin
+      if (alloc.valid && alloc.refuse) begin
+        assert (alloc.ready);
+      end
+      if (dut.u_drain.refuse_take) begin
+        assert (dut.u_drain.refuse_count_q < REFUSED_W'(NP_DEPTH));
+      end
     end
   end
 

@@ -450,6 +450,9 @@ module bn_ord_drain_fv
   assign egr.p_sent = !rst && tx_held_q != '0 && (any_p_sent || contain_q);
   assign alloc.ready = any_alloc_ready || contain_q;
   assign alloc.tag = TAG_IDX_W'(any_alloc_tag);
+
+  // bn_npt passes every refusal on at once, so no slot is held
+  assign alloc.refuse_done = alloc.valid && alloc.ready && alloc.refuse;
   assign int_rd_slot.avail = any_slot || contain_q;
   assign egr.take = 1'b0;
   assign egr.take_class = CLS_P;

@@ -219,6 +219,8 @@ always_comb begin
               dut.u_p_beat_rel.gray_q == '0);
       `BN_FV_INV(dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0 &&
               dut.u_np_rel.gray_q == '0);
+      `BN_FV_INV(dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0 &&
+              dut.u_np_slot_rel.gray_q == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 &&
               dut.u_cpl_hdr_rel.gray_q == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 &&
@@ -232,6 +234,7 @@ always_comb begin
       `BN_FV_INV(dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+      `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
     end
@@ -242,6 +245,7 @@ always_comb begin
       `BN_FV_INV(dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+      `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
     end
@@ -431,6 +435,7 @@ always_comb begin
     `BN_FV_INV(dut.np_publish == (n_take_q != n_pub_q));
     `BN_FV_INV(dut.u_wr.np_rel_q == NP_CW'(n_rs_q[2]));
     `BN_FV_INV(dut.u_wr.np_used_q == NP_CW'(n_adm_q - n_ret_q - n_rs_q[2]));
+    `BN_FV_INV(dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
 
     `BN_FV_INV(dut.u_np_clr.requested_q == NP_CW'(n_seen_q[2]));
     `BN_FV_INV(dut.u_np_clr.request_idx_q == n_seen_q[2][NP_IDX_W-1:0]);
@@ -451,6 +456,7 @@ always_comb begin
       `BN_FV_INV(dut.u_rd_np.head_idx_q == n_retired_q[NP_IDX_W-1:0]);
     end
     `BN_FV_INV(dut.u_rd_np.discard_left_q == '0);
+    `BN_FV_INV(dut.u_rd_np.held_q == '0);
     `BN_FV_INV(!dut.u_rd_np.requester_down_q);
   end
   if (CHECKS[0] && started && both_ran_q) begin
@@ -460,10 +466,15 @@ always_comb begin
     `BN_FV_INV(dut.u_np_pub_sync.u_sync.stage_q[0] == (NP_CW'(n_seen_q[0]) ^ (NP_CW'(n_seen_q[0]) >> 1)));
     `BN_FV_INV(dut.u_np_pub_sync.u_sync.stage_q[1] == (NP_CW'(n_seen_q[1]) ^ (NP_CW'(n_seen_q[1]) >> 1)));
     `BN_FV_INV(dut.u_np_rel.count_q == NP_CW'(n_retired_q));
+    `BN_FV_INV(dut.u_np_slot_rel.count_q == NP_CW'(n_retired_q));
     `BN_FV_INV(dut.u_np_rel.pending_q == '0);
+    `BN_FV_INV(dut.u_np_slot_rel.pending_q == '0);
     `BN_FV_INV(dut.u_np_rel.gray_q == (NP_CW'(n_retired_q) ^ (NP_CW'(n_retired_q) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel.gray_q == (NP_CW'(n_retired_q) ^ (NP_CW'(n_retired_q) >> 1)));
     `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[0] == (NP_CW'(n_rs_q[0]) ^ (NP_CW'(n_rs_q[0]) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[0] == (NP_CW'(n_rs_q[0]) ^ (NP_CW'(n_rs_q[0]) >> 1)));
     `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[1] == (NP_CW'(n_rs_q[1]) ^ (NP_CW'(n_rs_q[1]) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[1] == (NP_CW'(n_rs_q[1]) ^ (NP_CW'(n_rs_q[1]) >> 1)));
   end
 end
 

@@ -556,6 +556,9 @@ module bn_ord_fv
   assign p_out_take = p_out.valid && p_out.ready && p_out.sop;
   assign np_out_take = np_out.valid && np_out.ready;
   assign np_refused = alloc.valid && alloc.ready && alloc.refuse;
+
+  // bn_npt passes every refusal on at once, so no slot is held
+  assign alloc.refuse_done = np_refused;
   assign cpl_out_take = cpl_out.valid && cpl_out.ready && cpl_out.sop;
   assign egr.p_sent = !rd_rst && (any_p_sent || rd_fair) && tx_held_q != '0;
   assign egr.take = 1'b0;
@@ -995,6 +998,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel.count_q == '0 && dut.u_p_hdr_rel.pending_q == '0 && dut.u_p_hdr_rel.gray_q == '0);
             assert (dut.u_p_beat_rel.count_q == '0 && dut.u_p_beat_rel.pending_q == '0 && dut.u_p_beat_rel.gray_q == '0);
             assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0 && dut.u_np_rel.gray_q == '0);
+            assert (dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0 && dut.u_np_slot_rel.gray_q == '0);
             assert (dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 && dut.u_cpl_hdr_rel.gray_q == '0);
             assert (dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 && dut.u_cpl_beat_rel.gray_q == '0);
             assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0 && dut.u_sent.gray_q == '0);
@@ -1006,6 +1010,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
@@ -1017,6 +1022,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
@@ -1027,6 +1033,7 @@ module bn_ord_fv
           assert (dut.u_wr.beats_unpub_q == '0 && dut.u_wr.p_open_q == '0 && dut.u_wr.np_open_q == '0);
           assert (dut.u_wr.p_hdr_used_q == '0 && dut.u_wr.p_beat_used_q == '0 && dut.u_wr.np_used_q == '0);
           assert (dut.u_wr.p_hdr_rel_q == '0 && dut.u_wr.p_beat_rel_q == '0 && dut.u_wr.np_rel_q == '0);
+          assert (dut.u_wr.np_freed_q == '0 && dut.u_wr.np_claim_q == '0);
           assert (dut.u_wr.np_idx_q == '0 && dut.u_ido.p_count_q == '0);
           assert (dut.u_rd_np.fetched_q == '0 && dut.u_rd_np.retired_q == '0);
           assert (dut.u_rd_np.fetch_idx_q == '0 && !dut.u_rd_np.out_valid_q);
@@ -1042,6 +1049,7 @@ module bn_ord_fv
           assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
           assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
           assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
           if (dut.wr_state != STOP) begin
@@ -1050,7 +1058,9 @@ module bn_ord_fv
           end
           if (dut.rd_state != STOP) begin
             assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0);
+            assert (dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0);
             assert (dut.u_np_rel.gray_q == '0);
+            assert (dut.u_np_slot_rel.gray_q == '0);
           end
           if (dut.rd_state == RUN || dut.rd_state == READY) begin
             assert (dut.u_np_pub_sync.u_sync.stage_q[0] == '0);
@@ -1058,7 +1068,9 @@ module bn_ord_fv
           end
           if (dut.wr_state == RUN || dut.wr_state == READY) begin
             assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
           end
           if (dut.wr_state != STOP) begin
             assert (dut.u_cpl_pub.count_q == '0 && dut.u_cpl_pub.pending_q == '0);
@@ -1535,6 +1547,7 @@ module bn_ord_fv
           assert (dut.u_wr.np_used_q ==
                   NP_CW'(np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2]));
           assert (dut.u_wr.np_rel_q == NP_CW'(np_rel_seen_q[2]));
+          assert (dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
           if (dut.u_wr.quiet_q == '0) begin
             assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
           end else begin
@@ -1548,10 +1561,15 @@ module bn_ord_fv
           assert (dut.u_np_pub_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_pub_seen_q[0])));
           assert (dut.u_np_pub_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_pub_seen_q[1])));
           assert (dut.u_np_rel.count_q == NP_CW'(np_retired));
+          assert (dut.u_np_slot_rel.count_q == NP_CW'(np_retired));
           assert (dut.u_np_rel.pending_q == '0);
+          assert (dut.u_np_slot_rel.pending_q == '0);
           assert (dut.u_np_rel.gray_q == gray_np(dut.u_np_rel.count_q));
+          assert (dut.u_np_slot_rel.gray_q == gray_np(dut.u_np_slot_rel.count_q));
           assert (dut.u_np_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
+          assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
           assert (dut.u_np_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
+          assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
 
           // Cleared flags
           assert (dut.u_np_clr.requested_q == NP_CW'(np_req_q));
@@ -1569,6 +1587,7 @@ module bn_ord_fv
           assert (dut.u_rd_np.retired_q == NP_CW'(np_retired));
           assert (dut.u_rd_np.state_q != 2'd3);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q);
           if (np_head) begin
             assert (dut.u_rd_np.head_idx_q == NP_IDX_W'(np_retired));

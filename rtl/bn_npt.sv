@@ -60,7 +60,6 @@ module bn_npt
   end
 
   logic                  tick;
-  logic                  refuse_space;
   logic                  refuse_take;
   logic [          95:0] refuse_hdr;
   logic [     TAG_W-1:0] early_tag;
@@ -150,7 +149,6 @@ module bn_npt
       .requester_down  (requester_down),
       .func_id         (func_id),
       .alloc           (alloc),
-      .refuse_space    (refuse_space),
       .refuse_take     (refuse_take),
       .refuse_hdr      (refuse_hdr),
       .early_tag       (early_tag),
@@ -271,7 +269,7 @@ module bn_npt
       .requester_down  (requester_down),
       .refuse_take     (refuse_take),
       .refuse_hdr      (refuse_hdr),
-      .refuse_space    (refuse_space),
+      .refuse_done     (alloc.refuse_done),
       .hdr_alloc_ptr   (hdr_alloc_ptr),
       .commit_ptr      (commit_ptr),
       .hdr_rd_valid    (hdr_rd_valid),

@@ -7,7 +7,9 @@ module bn_npt_chk
     parameter int unsigned NUM_LINES = 512,
     parameter int unsigned LINE_CNT_W = 12,
     parameter int unsigned HDR_CNT_W = 12,
+    parameter int unsigned NP_DEPTH = 8,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned REFUSE_CNT_W = $clog2(NP_DEPTH + 1),
     localparam int unsigned PTR_W = $clog2(NUM_LINES) + 1
 ) (
     input logic clk,
@@ -21,6 +23,8 @@ module bn_npt_chk
     input logic alloc_ready,
     input logic alloc_refuse,
     input logic [TAG_W-1:0] alloc_tag,
+    input logic refuse_take,
+    input logic [REFUSE_CNT_W-1:0] refuse_count,
     input logic in_valid,
     input logic in_ready,
     input logic out_valid,
@@ -193,13 +197,19 @@ module bn_npt_chk
   a_out_framing :
   assert property (@(posedge clk) disable iff (rst) out_valid |-> (out_sop == !out_mid_q));
 
+  // The refusal queue never overflows, because every refusal in it holds a non-posted slot
+  a_refuse_fits :
+  assert property (@(posedge clk) disable iff (rst)
+      refuse_take && !requester_down |-> refuse_count < REFUSE_CNT_W'(NP_DEPTH));
+
 endmodule
 
 bind bn_npt bn_npt_chk #(
     .NUM_TAGS  (NUM_TAGS),
     .NUM_LINES (NUM_LINES),
     .LINE_CNT_W(LINE_CNT_W),
-    .HDR_CNT_W (HDR_CNT_W)
+    .HDR_CNT_W (HDR_CNT_W),
+    .NP_DEPTH  (NP_DEPTH)
 ) u_chk (
     .clk           (clk),
     .rst           (rst),
@@ -210,6 +220,8 @@ bind bn_npt bn_npt_chk #(
     .alloc_ready   (alloc.ready),
     .alloc_refuse  (alloc.refuse),
     .alloc_tag     (alloc.tag[TAG_W-1:0]),
+    .refuse_take   (refuse_take),
+    .refuse_count  (u_drain.refuse_count_q),
     .in_valid      (cpl_in.valid),
     .in_ready      (cpl_in.ready),
     .out_valid     (cpl_out.valid),

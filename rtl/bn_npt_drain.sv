@@ -22,7 +22,7 @@ module bn_npt_drain
     // Refused reads
     input  logic        refuse_take,
     input  logic [95:0] refuse_hdr,
-    output logic        refuse_space,
+    output logic        refuse_done,
 
     // Stored completions
     input  logic [     PTR_W-1:0] hdr_alloc_ptr,
@@ -171,10 +171,11 @@ module bn_npt_drain
   end
 
   // Refused reads, dropped when their requester leaves
-  // The queue holds a whole non-posted queue of refusals, so a link down refuses every queued
-  // read without waiting for the completions ahead of them to reach the requester.
+  // A kept refusal holds its non-posted slot of bn_ord until it leaves here, so the queue never
+  // holds more than NP_DEPTH entries and takes every refusal at once. Leaving is reported only
+  // while the requester is up, because bn_ord returns every held slot when it goes down.
   assign refuse_valid = (refuse_count_q != '0);
-  assign refuse_space = requester_down || (refuse_count_q != REFUSE_CNT_W'(REFUSE_DEPTH));
+  assign refuse_done  = refuse_pop && !requester_down;
 
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -21,7 +21,6 @@ module bn_npt_tags
 
     // Allocation
     bn_npt_alloc_if.npt alloc,
-    input logic refuse_space,
     output logic refuse_take,
     output logic [95:0] refuse_hdr,
 
@@ -188,7 +187,8 @@ module bn_npt_tags
     if (rst) begin
       alloc.ready = 1'b0;
     end else if (alloc.refuse) begin
-      alloc.ready = refuse_space;
+      // The refused read's own slot in bn_ord holds its place in the drain's queue
+      alloc.ready = 1'b1;
     end else begin
       alloc.ready = free_avail && (free_lines_q >= need_lines) && (free_hdrs_q >= need_hdrs);
     end

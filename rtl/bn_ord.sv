@@ -177,6 +177,7 @@ module bn_ord
   logic [PH_CW-1:0] p_hdr_released_wr;
   logic [PD_CW-1:0] p_beat_released_wr;
   logic [NP_CW-1:0] np_released_wr;
+  logic [NP_CW-1:0] np_slot_released_wr;
   logic [CH_CW-1:0] cpl_hdr_released_wr;
   logic [CD_CW-1:0] cpl_beat_released_wr;
   logic [SEQ_W-1:0] sent_wr;
@@ -207,6 +208,7 @@ module bn_ord
   logic [1:0] p_hdr_release;
   logic [BEAT_CNT_W-1:0] p_beat_release;
   logic np_retire;
+  logic [NP_CW-1:0] np_slot_free;
   logic [NP_IDX_W-1:0] np_head_idx;
   logic np_head_cleared;
   logic [NP_CW-1:0] np_arrived;
@@ -262,6 +264,7 @@ module bn_ord
       .p_hdr_released (p_hdr_released_wr),
       .p_beat_released(p_beat_released_wr),
       .np_released    (np_released_wr),
+      .np_freed       (np_slot_released_wr),
       .p_write        (p_write),
       .p_count        (p_count),
       .np_pending     (np_pending),
@@ -411,6 +414,7 @@ module bn_ord
   logic [PH_CW-1:0] p_hdr_rel_gray;
   logic [PD_CW-1:0] p_beat_rel_gray;
   logic [NP_CW-1:0] np_rel_gray;
+  logic [NP_CW-1:0] np_slot_rel_gray;
   logic [CH_CW-1:0] cpl_hdr_rel_gray;
   logic [CD_CW-1:0] cpl_beat_rel_gray;
   logic [SEQ_W-1:0] sent_gray;
@@ -446,6 +450,18 @@ module bn_ord
       .clear(rd_clear),
       .add  (np_retire),
       .gray (np_rel_gray)
+  );
+
+  // Slots free for admission, which lag the retired count while refusals hold theirs
+  bn_ord_gray #(
+      .WIDTH(NP_CW),
+      .ADD_W(NP_CW)
+  ) u_np_slot_rel (
+      .clk  (rd_clk),
+      .run  (rd_run),
+      .clear(rd_clear),
+      .add  (np_slot_free),
+      .gray (np_slot_rel_gray)
   );
 
   bn_ord_gray #(
@@ -506,6 +522,15 @@ module bn_ord
       .rst  (wr_rst),
       .gray (np_rel_gray),
       .count(np_released_wr)
+  );
+
+  bn_ord_gray_sync #(
+      .WIDTH(NP_CW)
+  ) u_np_slot_rel_sync (
+      .clk  (wr_clk),
+      .rst  (wr_rst),
+      .gray (np_slot_rel_gray),
+      .count(np_slot_released_wr)
   );
 
   bn_ord_gray_sync #(
@@ -723,11 +748,13 @@ module bn_ord
       .head_idx      (np_head_idx),
       .head_cleared  (np_head_cleared),
       .retire        (np_retire),
+      .slot_free     (np_slot_free),
       .alloc_valid   (alloc.valid),
       .alloc_ready   (alloc.ready),
       .alloc_refuse  (alloc.refuse),
       .alloc_hdr     (alloc.hdr),
       .alloc_tag     (alloc.tag),
+      .refuse_done   (alloc.refuse_done),
       .slot_avail    (int_rd_slot.avail),
       .slot_take     (int_rd_slot.take),
       .out_valid     (np_out.valid),

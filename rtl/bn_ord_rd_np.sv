@@ -22,6 +22,7 @@ module bn_ord_rd_np
     output logic [  NP_IDX_W-1:0] head_idx,
     input  logic                  head_cleared,
     output logic                  retire,
+    output logic [     NP_CW-1:0] slot_free,
 
     // Tag grant and peer response slot
     output logic                 alloc_valid,
@@ -29,6 +30,7 @@ module bn_ord_rd_np
     output logic                 alloc_refuse,
     output logic [    HDR_W-1:0] alloc_hdr,
     input  logic [TAG_IDX_W-1:0] alloc_tag,
+    input  logic                 refuse_done,
     input  logic                 slot_avail,
     output logic                 slot_take,
 
@@ -64,6 +66,7 @@ module bn_ord_rd_np
   logic requester_down_q;
   logic refuse_q;
   logic out_valid_q;
+  logic [NP_CW-1:0] held_q;
 
   logic [HDR_W-1:0] head_hdr;
   bn_meta_t head_meta;
@@ -74,6 +77,7 @@ module bn_ord_rd_np
   logic granted;
   logic load;
   logic refuse_now;
+  logic keep;
 
   assign {head_meta, head_hdr} = hdr_rdata;
   assign head_internal = (head_meta.route == ROUTE_INT);
@@ -134,6 +138,21 @@ module bn_ord_rd_np
       end else if (retire && discard_left_q != '0) begin
         discard_left_q <= discard_left_q - 1'b1;
       end
+    end
+  end
+
+  // Return slots for admission
+  // A read refused toward a requester that is up keeps its slot until bn_npt has sent its UR
+  // completion on, so bn_npt's refusal queue never needs more than NP_DEPTH entries. bn_npt drops
+  // its refusals when the requester goes down, and every held slot returns in that cycle.
+  assign keep = granted && refuse_q && !requester_down;
+  assign slot_free = NP_CW'(retire && !keep) + NP_CW'(refuse_done) + (requester_down ? held_q : '0);
+
+  always_ff @(posedge clk) begin
+    if (rst || requester_down) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + NP_CW'(keep) - NP_CW'(refuse_done);
     end
   end
 

@@ -60,6 +60,7 @@ module bn_ord_wr
     input  logic [PH_CW-1:0] p_hdr_released,
     input  logic [PD_CW-1:0] p_beat_released,
     input  logic [NP_CW-1:0] np_released,
+    input  logic [NP_CW-1:0] np_freed,
 
     // Requester table
     output logic             p_write,
@@ -96,12 +97,15 @@ module bn_ord_wr
   logic [PH_CW-1:0] p_hdr_used_q;
   logic [PD_CW-1:0] p_beat_used_q;
   logic [NP_CW-1:0] np_used_q;
+  logic [NP_CW-1:0] np_claim_q;
   logic [PH_CW-1:0] p_hdr_used_next;
   logic [PD_CW-1:0] p_beat_used_next;
   logic [NP_CW-1:0] np_used_next;
+  logic [NP_CW-1:0] np_claim_next;
   logic [PH_CW-1:0] p_hdr_rel_q;
   logic [PD_CW-1:0] p_beat_rel_q;
   logic [NP_CW-1:0] np_rel_q;
+  logic [NP_CW-1:0] np_freed_q;
 
   // Ignore beats until a start of TLP after reset or hold
   assign beat_take = !rst && beat_valid && (beat_in_tlp_q || beat_sop);
@@ -233,14 +237,21 @@ module bn_ord_wr
       (p_beat_released - p_beat_rel_q);
   assign np_used_next = np_used_q + NP_CW'(np_admit) - NP_CW'(np_return) - (np_released - np_rel_q);
 
+  // Admit reads against slots, which a refused read holds until its completion has left bn_npt.
+  // The retired count above keeps the busy flag.
+  assign np_claim_next = np_claim_q + NP_CW'(np_admit) - NP_CW'(np_return) -
+      (np_freed - np_freed_q);
+
   always_ff @(posedge clk) begin
     if (rst) begin
       p_hdr_used_q <= '0;
       p_beat_used_q <= '0;
       np_used_q <= '0;
+      np_claim_q <= '0;
       p_hdr_rel_q <= '0;
       p_beat_rel_q <= '0;
       np_rel_q <= '0;
+      np_freed_q <= '0;
       p_hdr_free <= '0;
       p_beat_free <= '0;
       np_free <= '0;
@@ -248,12 +259,14 @@ module bn_ord_wr
       p_hdr_used_q <= p_hdr_used_next;
       p_beat_used_q <= p_beat_used_next;
       np_used_q <= np_used_next;
+      np_claim_q <= np_claim_next;
       p_hdr_rel_q <= p_hdr_released;
       p_beat_rel_q <= p_beat_released;
       np_rel_q <= np_released;
+      np_freed_q <= np_freed;
       p_hdr_free <= (quiet_q > QUIET_W'(1)) ? '0 : CNT_W'(P_HDR_DEPTH) - CNT_W'(p_hdr_used_next);
       p_beat_free <= (quiet_q > QUIET_W'(1)) ? '0 : CNT_W'(P_DATA_BEATS) - CNT_W'(p_beat_used_next);
-      np_free <= (quiet_q > QUIET_W'(1)) ? '0 : CNT_W'(NP_DEPTH) - CNT_W'(np_used_next);
+      np_free <= (quiet_q > QUIET_W'(1)) ? '0 : CNT_W'(NP_DEPTH) - CNT_W'(np_claim_next);
     end
   end
 

@@ -25,7 +25,6 @@ module bn_npt_tags_eqy
     input logic [HDR_W-1:0] alloc_hdr,
     output logic alloc_ready,
     output logic [TAG_IDX_W-1:0] alloc_tag,
-    input logic refuse_space,
     output logic refuse_take,
     output logic [95:0] refuse_hdr,
 

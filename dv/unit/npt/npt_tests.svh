@@ -523,6 +523,81 @@ task automatic test_link_down();
   end_test("link_down");
 endtask
 
+// Hold a non-posted slot per refusal until its completion leaves, with the output stalled before
+// and through a link down, and return every held slot when the requester leaves
+task automatic test_refuse_slots();
+  int done_count;
+  int first_done;
+  int offered;
+  int sent_before;
+  begin_test("refuse_slots");
+  out_ready_pct = 0;
+  done_count = 0;
+  sent_before = completions_out;
+  fork
+    forever begin
+      @(posedge clk);
+      if (alloc.refuse_done) done_count++;
+    end
+  join_none
+
+  // Refusals outside containment take every slot while nothing leaves
+  for (int index = 0; index < int'(NP_DEPTH); index++) begin
+    issue_refused(make_read(16'h00ad, 10'(index), 64'he_0000, 4, 4'hf, 4'hf), 1);
+    if (!refuse_taken) fail($sformatf("refusal %0d not taken in the cycle it was offered", index));
+  end
+  wait_cycles(20);
+  first_done = done_count;
+  $display("  %0d of %0d refusals passed on with the output stalled", first_done, NP_DEPTH);
+  if (first_done >= int'(NP_DEPTH)) fail("every refusal left with the output stalled");
+
+  // A link down refuses into the slots that are left, each in the cycle it is offered
+  link_contain_r = 1'b1;
+  offered = int'(NP_DEPTH) - held_slots;
+  for (int index = 0; index < offered; index++) begin
+    issue_refused(make_read(16'h00ae, 10'(index), 64'he_0000, 4, 4'hf, 4'hf), 1);
+    if (!refuse_taken) fail($sformatf("refusal %0d under containment not taken at once", index));
+  end
+  wait_cycles(20);
+  if (held_slots != int'(NP_DEPTH) || done_count != first_done)
+    fail($sformatf("%0d slots held and %0d returned with the output stalled", held_slots,
+                   done_count - first_done));
+
+  // Each completion that leaves frees a slot for the next refusal
+  out_ready_pct = 100;
+  for (int index = 0; index < int'(NP_DEPTH); index++) begin
+    issue_refused(make_read(16'h00af, 10'(index), 64'he_0000, 4, 4'hf, 4'hf), 200);
+    if (!refuse_taken) fail($sformatf("refusal %0d never found a free slot", index));
+  end
+  settle();
+  offered += 2 * int'(NP_DEPTH);
+  if (completions_out - sent_before != offered)
+    fail($sformatf("%0d UR completions out, not %0d", completions_out - sent_before, offered));
+  if (done_count != offered || held_slots != 0)
+    fail($sformatf("%0d slots returned and %0d held after %0d refusals left", done_count,
+                   held_slots, offered));
+
+  // The requester leaves with refusals held, which are dropped without a report
+  out_ready_pct = 0;
+  for (int index = 0; index < int'(NP_DEPTH); index++) begin
+    issue_refused(make_read(16'h00b0, 10'(index), 64'he_0000, 4, 4'hf, 4'hf), 1);
+  end
+  wait_cycles(10);
+  done_count = 0;
+  requester_down_r = 1'b1;
+  expected.delete();
+  wait_cycles(10);
+  requester_down_r = 1'b0;
+  link_contain_r = 1'b0;
+  out_ready_pct = 100;
+  wait_cycles(40);
+  if (done_count != 0) fail("a dropped refusal was reported sent");
+  if (held_slots != 0 || u_dut.u_drain.refuse_count_q != '0)
+    fail("refusals still held after the requester left");
+  disable fork;
+  end_test("refuse_slots");
+endtask
+
 // Refuse a whole non-posted queue of reads during a link-down flush while the output toward the
 // requester is stalled, then time the delivery of every owed completion
 task automatic test_refuse_during_flush();
@@ -901,6 +976,7 @@ task automatic run_tests();
   if (only == "" || only == "leak_then_burst") test_leak_then_burst();
   if (only == "" || only == "link_down") test_link_down();
   if (only == "" || only == "refuse_during_flush") test_refuse_during_flush();
+  if (only == "" || only == "refuse_slots") test_refuse_slots();
   if (only == "" || only == "requester_down") test_requester_down();
   if (only == "" || only == "reset_owed") test_reset_owed();
   if (only == "" || only == "random_backpressure") test_random_backpressure();

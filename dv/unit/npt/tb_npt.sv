@@ -281,6 +281,22 @@ module tb_npt
 
   assign cpl_out.ready = out_ready_r;
 
+  // Non-posted slots held by refusals, kept as bn_ord keeps them
+  int held_slots = 0;
+
+  always @(posedge clk) begin
+    if (rst || requester_down) begin
+      held_slots <= 0;
+    end else begin
+      if (alloc.refuse_done && held_slots == 0) fail("refusal reported sent with no slot held");
+      if (int'(u_dut.u_drain.refuse_count_q) != held_slots)
+        fail($sformatf("%0d refusals queued against %0d slots held", u_dut.u_drain.refuse_count_q,
+                       held_slots));
+      held_slots <= held_slots + int'(alloc.valid && alloc.ready && alloc.refuse) -
+          int'(alloc.refuse_done);
+    end
+  end
+
   // Output monitor and scoreboard
   beat_t out_beats[$];
 
@@ -522,16 +538,25 @@ module tb_npt
     reads[read.serial] = read;
   endtask
 
-  // Present a refused read, giving up after max_wait cycles unless it is 0
+  // Present a refused read once a non-posted slot is free, giving up after max_wait cycles unless
+  // it is 0
   bit refuse_taken;
   int refuse_waited;
 
   task automatic issue_refused(read_t read, input int max_wait = 0);
     expect_t exp;
+    refuse_waited = 0;
+    refuse_taken  = 1'b0;
+    while (held_slots >= int'(NP_DEPTH) && !requester_down_r &&
+           (max_wait == 0 || refuse_waited < max_wait)) begin
+      @(posedge clk);
+      #1;
+      refuse_waited++;
+    end
+    if (held_slots >= int'(NP_DEPTH) && !requester_down_r) return;
     alloc_hdr_r = read_header(read);
     alloc_refuse_r = 1'b1;
     alloc_valid_r = 1'b1;
-    refuse_waited = 0;
     do begin
       @(posedge clk);
       refuse_taken = alloc.ready && alloc.valid;
