@@ -199,13 +199,13 @@ Port               Dir   Width Meaning
 x_cred_ph_limit    in    8     Posted header credit limit
 x_cred_pd_limit    in    12    Posted data credit limit
 x_cred_nph_limit   in    8     Non-posted header credit limit
-x_cred_npd_limit   in    12    Non-posted data credit limit
+x_cred_npd_limit   in    12    Non-posted data credit limit, ignored
 x_cred_cplh_limit  in    8     Completion header credit limit
 x_cred_cpld_limit  in    12    Completion data credit limit
 x_cred_ph_inf      in    1     Posted header credits are infinite
 x_cred_pd_inf      in    1     Posted data credits are infinite
 x_cred_nph_inf     in    1     Non-posted header credits are infinite
-x_cred_npd_inf     in    1     Non-posted data credits are infinite
+x_cred_npd_inf     in    1     Non-posted data credits are infinite, ignored
 x_cred_cplh_inf    in    1     Completion header credits are infinite
 x_cred_cpld_inf    in    1     Completion data credits are infinite
 ================== ===== ===== ===============================================
@@ -359,6 +359,10 @@ therefore usable in full. A TLP
 with payload needs one header credit and ceil(payload bytes / 16) data
 credits of its class. A memory read needs one non-posted header credit and no
 data credit. Credits are consumed in the cycle the first beat is taken.
+Every non-posted request that the bridge sends is a memory read, so it never
+uses non-posted data credits, and ``x_cred_npd_limit`` and ``x_cred_npd_inf``
+are ignored. They are kept so that the credit ports match the controller's
+flow-control interface.
 Operations between the two register files use no link credits.
 
 The bridge's consumed counters start from zero after a reset of side x, even

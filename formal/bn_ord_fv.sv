@@ -1169,7 +1169,7 @@ module bn_ord_fv
     always_comb begin
       if (started && both_ran_q) begin
         assert (egr.ph_avail == '1 && egr.pd_avail == '1);
-        assert (egr.nph_avail == '1 && egr.npd_avail == '1);
+        assert (egr.nph_avail == '1);
         assert (egr.cplh_avail == '1 && egr.cpld_avail == '1);
       end
     end

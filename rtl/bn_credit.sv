@@ -6,14 +6,16 @@ module bn_credit
     input  logic                             clk,
     input  logic                             rst,
     input  logic                             link_down,
+    // Every non-posted request sent is a read without data, so the NPD limit is never read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  bn_cred_limit_t                   limit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             take,
     input  bn_class_e                        take_class,
     input  logic           [CRED_DATA_W-1:0] take_data,
     output logic           [ CRED_HDR_W-1:0] ph_avail,
     output logic           [CRED_DATA_W-1:0] pd_avail,
     output logic           [ CRED_HDR_W-1:0] nph_avail,
-    output logic           [CRED_DATA_W-1:0] npd_avail,
     output logic           [ CRED_HDR_W-1:0] cplh_avail,
     output logic           [CRED_DATA_W-1:0] cpld_avail
 );
@@ -21,14 +23,12 @@ module bn_credit
   logic [CRED_HDR_W-1:0] ph_used_q;
   logic [CRED_DATA_W-1:0] pd_used_q;
   logic [CRED_HDR_W-1:0] nph_used_q;
-  logic [CRED_DATA_W-1:0] npd_used_q;
   logic [CRED_HDR_W-1:0] cplh_used_q;
   logic [CRED_DATA_W-1:0] cpld_used_q;
 
   logic [CRED_HDR_W-1:0] ph_used_next;
   logic [CRED_DATA_W-1:0] pd_used_next;
   logic [CRED_HDR_W-1:0] nph_used_next;
-  logic [CRED_DATA_W-1:0] npd_used_next;
   logic [CRED_HDR_W-1:0] cplh_used_next;
   logic [CRED_DATA_W-1:0] cpld_used_next;
 
@@ -74,7 +74,6 @@ module bn_credit
   assign ph_used_next = ph_used_q + CRED_HDR_W'(take_p);
   assign pd_used_next = pd_used_q + (take_p ? take_data : '0);
   assign nph_used_next = nph_used_q + CRED_HDR_W'(take_np);
-  assign npd_used_next = npd_used_q + (take_np ? take_data : '0);
   assign cplh_used_next = cplh_used_q + CRED_HDR_W'(take_cpl);
   assign cpld_used_next = cpld_used_q + (take_cpl ? take_data : '0);
 
@@ -84,14 +83,12 @@ module bn_credit
       ph_used_q   <= '0;
       pd_used_q   <= '0;
       nph_used_q  <= '0;
-      npd_used_q  <= '0;
       cplh_used_q <= '0;
       cpld_used_q <= '0;
     end else begin
       ph_used_q   <= ph_used_next;
       pd_used_q   <= pd_used_next;
       nph_used_q  <= nph_used_next;
-      npd_used_q  <= npd_used_next;
       cplh_used_q <= cplh_used_next;
       cpld_used_q <= cpld_used_next;
     end
@@ -103,14 +100,12 @@ module bn_credit
       ph_avail   <= '0;
       pd_avail   <= '0;
       nph_avail  <= '0;
-      npd_avail  <= '0;
       cplh_avail <= '0;
       cpld_avail <= '0;
     end else begin
       ph_avail   <= hdr_left(limit.ph_limit, ph_used_next, limit.ph_inf);
       pd_avail   <= data_left(limit.pd_limit, pd_used_next, limit.pd_inf);
       nph_avail  <= hdr_left(limit.nph_limit, nph_used_next, limit.nph_inf);
-      npd_avail  <= data_left(limit.npd_limit, npd_used_next, limit.npd_inf);
       cplh_avail <= hdr_left(limit.cplh_limit, cplh_used_next, limit.cplh_inf);
       cpld_avail <= data_left(limit.cpld_limit, cpld_used_next, limit.cpld_inf);
     end

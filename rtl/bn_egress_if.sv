@@ -3,11 +3,11 @@
 interface bn_egress_if;
   import bn_pkg::*;
 
-  // Remaining transmit credits, saturated, all ones when infinite
+  // Remaining transmit credits, saturated, all ones when infinite. Reads carry no data, so
+  // there is no NPD count.
   logic [CRED_HDR_W-1:0] ph_avail;
   logic [CRED_DATA_W-1:0] pd_avail;
   logic [CRED_HDR_W-1:0] nph_avail;
-  logic [CRED_DATA_W-1:0] npd_avail;
   logic [CRED_HDR_W-1:0] cplh_avail;
   logic [CRED_DATA_W-1:0] cpld_avail;
 
@@ -23,7 +23,6 @@ interface bn_egress_if;
       output ph_avail,
       output pd_avail,
       output nph_avail,
-      output npd_avail,
       output cplh_avail,
       output cpld_avail,
       input take,
@@ -36,7 +35,6 @@ interface bn_egress_if;
       input ph_avail,
       input pd_avail,
       input nph_avail,
-      input npd_avail,
       input cplh_avail,
       input cpld_avail,
       output take,

@@ -387,7 +387,6 @@ module bn_tx
       .ph_avail     (egr.ph_avail),
       .pd_avail     (egr.pd_avail),
       .nph_avail    (egr.nph_avail),
-      .npd_avail    (egr.npd_avail),
       .cplh_avail   (egr.cplh_avail),
       .cpld_avail   (egr.cpld_avail),
       .take         (egr.take),

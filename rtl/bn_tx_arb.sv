@@ -41,7 +41,6 @@ module bn_tx_arb
     input logic [CRED_HDR_W-1:0] ph_avail,
     input logic [CRED_DATA_W-1:0] pd_avail,
     input logic [CRED_HDR_W-1:0] nph_avail,
-    input logic [CRED_DATA_W-1:0] npd_avail,
     input logic [CRED_HDR_W-1:0] cplh_avail,
     input logic [CRED_DATA_W-1:0] cpld_avail,
     output logic take,
@@ -221,9 +220,7 @@ module bn_tx_arb
   assign credit_ok[SRC_P] = credits_fit(
       ph_avail, pd_avail, busy_hdr[CLS_P], busy_data[CLS_P], cand[SRC_P].need
   );
-  assign credit_ok[SRC_NP] = credits_fit(
-      nph_avail, npd_avail, busy_hdr[CLS_NP], busy_data[CLS_NP], '0
-  );
+  assign credit_ok[SRC_NP] = {1'b0, nph_avail} > (CRED_HDR_W + 1)'(busy_hdr[CLS_NP]);
   assign credit_ok[SRC_CPL] = credits_fit(
       cplh_avail, cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_CPL].need
   );
