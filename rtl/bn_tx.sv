@@ -119,7 +119,7 @@ module bn_tx
   logic [NUM_SRC-1:0] taken_src;
   logic taken_eop;
   logic [NUM_SRC-1:0] dropping;
-  // Only posted writes and completions are cut off in the middle of a TLP
+  // Only posted writes are cut off in the middle of a TLP with no beat held
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_SRC-1:0] open_src;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -418,10 +418,10 @@ module bn_tx
       end else if (link_down && open_src[SRC_P]) begin
         p_dropping <= 1'b1;
       end
+      // A completion open on the port always has its next beat held, because the read half
+      // streams a started completion without gaps, so its first dropped beat sets the flag
       if (cpl_drop) begin
         cpl_dropping <= !head_eop[SRC_CPL];
-      end else if (link_down && open_src[SRC_CPL]) begin
-        cpl_dropping <= 1'b1;
       end
     end
   end

@@ -18,6 +18,7 @@ module bn_tx_chk #(
     input logic [2:0] p_hdr_count,
     input logic cpl_head_valid,
     input logic [2:0] cpl_hdr_count,
+    input logic cpl_open,
     input logic [2:0] gen_used,
     input logic gen_take,
     input logic gen_avail,
@@ -41,6 +42,11 @@ module bn_tx_chk #(
   assert property (@(posedge clk) disable iff (rst) p_hdr_count <= 3'(HOLD_HDR_DEPTH));
   a_cpl_hdr_bound :
   assert property (@(posedge clk) disable iff (rst) cpl_hdr_count <= 3'(HOLD_HDR_DEPTH));
+
+  // A completion started on the port has its next beat held, so a link down always finds a
+  // beat to drop
+  a_cpl_open_held :
+  assert property (@(posedge clk) disable iff (rst) cpl_open |-> cpl_head_valid);
 
   // Generated-completion slots
   a_gen_bound :
@@ -72,6 +78,7 @@ bind bn_tx bn_tx_chk #(
     .p_hdr_count   (3'(u_hold_p.hdr_count)),
     .cpl_head_valid(head_valid[2]),
     .cpl_hdr_count (3'(u_hold_cpl.hdr_count)),
+    .cpl_open      (open_src[2]),
     .gen_used      (3'(u_gen.used)),
     .gen_take      (gen_slot.take),
     .gen_avail     (gen_slot.avail),
