@@ -255,7 +255,6 @@ module bn_rx
       lnd_eop_q <= 1'b0;
       lnd_dw_count_q <= '0;
       lnd_bar_q <= BAR_NONE;
-      lnd_cpl_fwd_q <= 1'b0;
       lnd_len_bad_q <= 1'b0;
       lnd_write_q <= 1'b0;
       lnd_wsop_q <= 1'b0;
@@ -274,18 +273,20 @@ module bn_rx
       end
       if (beat_start) begin
         lnd_bar_q <= rx.bar;
-        lnd_cpl_fwd_q <= cpl_take && port_cpl_fwd;
       end
     end
   end
 
   // Wide data is not reset, valids qualify it
+  // The forward flag is not reset either. Only the landed valid reads it, and the first beat that
+  // lands after reset opens a TLP and so writes the flag in the same cycle.
   always_ff @(posedge clk) begin
     if (land) begin
       lnd_data_q <= rx.data;
     end
     if (beat_start) begin
       lnd_hdr_q <= rx.hdr;
+      lnd_cpl_fwd_q <= cpl_take && port_cpl_fwd;
     end
   end
 
