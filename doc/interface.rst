@@ -330,6 +330,12 @@ once presented, stays on the bus unchanged until it is taken. Once a first
 beat is taken, no other channel's valid rises until the last beat of that TLP
 is taken. Valid may be low between beats.
 
+The controller's ready on each transmit channel must not wait for that
+channel's valid. Because a first beat is presented only after a cycle with
+ready high, a controller that raises ready only in answer to a valid never
+receives a TLP on that channel. It may hold ready low for backpressure, but
+must raise it again without waiting for a valid.
+
 The first beat of the next TLP can be presented in the cycle after the last
 beat of the current one, so single-beat TLPs can leave every cycle.
 
@@ -452,7 +458,7 @@ controller model in the testbench provides all of it.
 * It never presents a TLP with a payload over 512 bytes.
 * Both controllers are configured with the same max payload size, because the
   bridge never splits a TLP.
-* Its transmit readies do not depend on the bridge's valids.
+* Its transmit readies do not wait for the bridge's valids (Transmit port).
 * Its credit limits follow the PCIe rules, and it keeps ``x_clk`` running
   while the link is down unless it also holds ``x_rst_n`` low.
 * It discards a partial TLP on its transmit port when the link goes down.
