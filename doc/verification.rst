@@ -300,7 +300,7 @@ bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets 
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
-bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
 bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============== ====== ================ ======== ======================================================================
 
@@ -502,9 +502,11 @@ Completions carry one beat. Under containment every read that bn_ord offers
 is refused, at most NP_DEPTH in all and with any gaps between them. The
 delivery count is the number of cycles in which bn_npt's output is ready and
 bn_npt still holds an owed completion, with its bound of 52 at this size.
-The refuse run proves that the refusal queue takes every refused read at
-once, because it holds NP_DEPTH entries, so local containment never waits
-on the requester side. The cover run reaches 24 counted cycles. The
+In the refuse run, reads are refused at any time, as with bus mastering off,
+and the harness holds a non-posted slot for each refusal until bn_npt reports
+it sent on, as bn_ord does. The run proves that every refused read is taken
+in the cycle it is offered and that the refusal queue never overflows, so
+local containment never waits on the requester side. The cover run reaches 24 counted cycles. The
 delivery bound itself is checked in simulation only, by a_delivery_bound
 of bn_npt and the down_drain test, which also times bn_ord's completion
 queue and the transmit port toward the requester. The method used for
