@@ -201,8 +201,10 @@ Refusal window test
 When a link goes down, the reads queued toward it are refused by bn_npt,
 whose refusal queue holds NP_DEPTH entries. A refused read keeps its
 non-posted slot until its UR completion has left bn_npt, so the queue has room
-for every refusal whatever the timing of the crossings, and the a_refuse_fits
-assertion of bn_npt checks that it never overflows. refusal_window tests the
+for every refusal whatever the timing of the crossings. The a_refuse_fits
+assertion of bn_npt checks that the queue never overflows, and the refusal
+slot assertions of bn_top_chk check in every top-level run that bn_ord holds
+exactly one slot per queued refusal. refusal_window tests the
 window in which the slots and the link state cross to the requester side.
 Side B's NP ready is held low,
 so the NP queue toward B fills and further reads wait at side A. Side A's

@@ -246,11 +246,11 @@ not passed on every unit and one known issue can act on stale state.
   of them unknown through reset in a four-state simulator.
 - Gate-level test: `make gl-test` runs only the posted test, on the synthesized netlist of the
   reduced top. The routed netlists have not been simulated.
-- The refusal queue of bn_npt_drain holds NP_DEPTH entries on the argument that the peer's
-  ingress sees the link down before released non-posted slots return to it. refusal_window
-  admits reads in the 0 to 11 cycles between returned slots and the far link going down, with
-  the requester's completion ready low, and every read gets one UR completion. It runs only at
-  NP_DEPTH 8, in one direction and with the clocks 0.5% apart, and no proof covers the window.
+- Refusal slots: bn_ord counts the non-posted slots that refusals hold, and bn_npt_drain counts
+  its queued refusals. The two counts agree because both units see the same requester-down
+  signal in the same clock, and a reset of the requester side raises that signal before the
+  read half runs again. bn_top_chk compares the two counts in simulation only, and the bn_ord
+  proofs return every refusal at once, so they never hold a slot.
 - The build at the smallest queue depths runs outside CI.
 - Flops: the full-size netlist held 97,130 flops before the refusal queues grew. Cutting the
   posted and completion header queues to their minimum (4 and 6) brought it to 93,198 but broke
