@@ -119,7 +119,7 @@ targets are the requirements' figures.
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 22 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
+| Mutants, all 27, one row at a time | every mutant killed or waived | 25 killed, 2 waived (m20, m21), none surviving. m07, m13, m16, m17, m22, m24 and m31 were run on this RTL and the other rows on the RTL before the last handshake change. m03, m15 and m25 left the table with the logic they sat on | `dv/mutants/run.sh <id>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
@@ -226,11 +226,10 @@ not passed on every unit and one known issue can act on stale state.
   cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
   stopped_clock reached the limit in one CI run, and passed when run again with
   `FORMAL_TIMEOUT=2700`. In the last CI run on eight cores beside a layout, two_clock took 812 s.
-- Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the full
-  table fails and only the bn_npt share runs in CI. m03 is the reset value of a flag that
-  qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and m25 a
-  branch of bn_tx that the ports cannot reach. The whole table has not been run in one
-  `make mutants` since m29, m11 and m12 were replaced, only row by row.
+- Mutants: no row survives since m03, m15 and m25 left the table with the logic they sat on,
+  and both waivers are used by m20 and m21. Only the rows in the files changed with them were
+  run again, and the whole table has not been run in one `make mutants` since m29, m11 and m12
+  were replaced, so CI still runs only the bn_npt share.
 - CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
   two cores, over the half hour. The four coverage builds of the test step (732 CPU-seconds)
   and the mutant builds that change a generated header (80 to 250 CPU-seconds each) are the
