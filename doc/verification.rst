@@ -254,9 +254,14 @@ Refusal window test
 -------------------
 
 When a link goes down, the reads queued toward it are refused by bn_npt,
-whose refusal queue holds NP_DEPTH entries. That depth rests on the other side
-seeing the link down before the non-posted slots released by the refusals
-return to it. refusal_window tests that window. Side B's NP ready is held low,
+whose refusal queue holds NP_DEPTH entries. A refused read keeps its
+non-posted slot until its UR completion has left bn_npt, so the queue has room
+for every refusal whatever the timing of the crossings. The a_refuse_fits
+assertion of bn_npt checks that the queue never overflows, and the refusal
+slot assertions of bn_top_chk check in every top-level run that bn_ord holds
+exactly one slot per queued refusal. refusal_window tests the
+window in which the slots and the link state cross to the requester side.
+Side B's NP ready is held low,
 so the NP queue toward B fills and further reads wait at side A. Side A's
 completion ready is low, so no UR completion can leave toward A. B's NP ready
 then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
@@ -277,7 +282,11 @@ bn_npt unit tests
 ``make test-npt`` builds ``dv/unit/npt/tb_npt.sv`` with 8, 64 and 128 tags
 and with a 128-bit data bus at 8 tags, and runs every test of
 ``dv/unit/npt/npt_tests.svh`` in each build. The bound bn_npt assertions are on
-throughout, and so is the bn_npt property checker of ``dv/chk``. It counts
+throughout, and so is the bn_npt property checker of ``dv/chk``. The testbench
+holds a non-posted slot for each refusal that bn_npt takes and frees it when
+bn_npt reports the refusal sent on, as bn_ord does, offers a refused read only
+while a slot is free, and checks every cycle that bn_npt's refusal queue holds
+as many entries as there are held slots. The property checker counts
 timer ticks only while a tag waits for its completions or is quarantined, and
 bounds the flush, delivery and release steps in between in cycles.
 
@@ -301,6 +310,7 @@ random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
 chaos                Random reads, completions, link drops, requester departures and resets
 refuse_during_flush  A full non-posted queue of reads refused during a link-down flush with the output stalled, and every owed completion delivered within the delivery bound
+refuse_slots         Refusals fill every slot with the output stalled before and through a link down, each taken at once, each slot freed as its completion leaves, and held slots returned silently when the requester leaves
 ==================== ===========================================================================
 
 Formal proofs
@@ -347,7 +357,7 @@ bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets 
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
-bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
 bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============== ====== ================ ======== ======================================================================
 
@@ -549,9 +559,11 @@ Completions carry one beat. Under containment every read that bn_ord offers
 is refused, at most NP_DEPTH in all and with any gaps between them. The
 delivery count is the number of cycles in which bn_npt's output is ready and
 bn_npt still holds an owed completion, with its bound of 52 at this size.
-The refuse run proves that the refusal queue takes every refused read at
-once, because it holds NP_DEPTH entries, so local containment never waits
-on the requester side. The cover run reaches 24 counted cycles. The
+In the refuse run, reads are refused at any time, as with bus mastering off,
+and the harness holds a non-posted slot for each refusal until bn_npt reports
+it sent on, as bn_ord does. The run proves that every refused read is taken
+in the cycle it is offered and that the refusal queue never overflows, so
+local containment never waits on the requester side. The cover run reaches 24 counted cycles. The
 delivery bound itself is checked in simulation only, by a_delivery_bound
 of bn_npt and the down_drain test, which also times bn_ord's completion
 queue and the transmit port toward the requester. The method used for
