@@ -199,13 +199,13 @@ Port               Dir   Width Meaning
 x_cred_ph_limit    in    8     Posted header credit limit
 x_cred_pd_limit    in    12    Posted data credit limit
 x_cred_nph_limit   in    8     Non-posted header credit limit
-x_cred_npd_limit   in    12    Non-posted data credit limit
+x_cred_npd_limit   in    12    Non-posted data credit limit, ignored
 x_cred_cplh_limit  in    8     Completion header credit limit
 x_cred_cpld_limit  in    12    Completion data credit limit
 x_cred_ph_inf      in    1     Posted header credits are infinite
 x_cred_pd_inf      in    1     Posted data credits are infinite
 x_cred_nph_inf     in    1     Non-posted header credits are infinite
-x_cred_npd_inf     in    1     Non-posted data credits are infinite
+x_cred_npd_inf     in    1     Non-posted data credits are infinite, ignored
 x_cred_cplh_inf    in    1     Completion header credits are infinite
 x_cred_cpld_inf    in    1     Completion data credits are infinite
 ================== ===== ===== ===============================================
@@ -298,7 +298,9 @@ channel's ready high until the last beat.
        for the largest write that the other side's max payload size allows
    * - NP
      - The non-posted queue toward the other side has a free slot and this
-       side has a free generated-completion slot
+       side has a free generated-completion slot. A read refused at the
+       other side's egress keeps its slot until its UR completion has left
+       the other side's tracker toward this side.
    * - Cpl
      - The completion buffer of this side's link can take a beat
 
@@ -327,6 +329,12 @@ falls, and another channel's TLP may be presented instead). Every other beat,
 once presented, stays on the bus unchanged until it is taken. Once a first
 beat is taken, no other channel's valid rises until the last beat of that TLP
 is taken. Valid may be low between beats.
+
+The controller's ready on each transmit channel must not wait for that
+channel's valid. Because a first beat is presented only after a cycle with
+ready high, a controller that raises ready only in answer to a valid never
+receives a TLP on that channel. It may hold ready low for backpressure, but
+must raise it again without waiting for a valid.
 
 The first beat of the next TLP can be presented in the cycle after the last
 beat of the current one, so single-beat TLPs can leave every cycle.
@@ -357,6 +365,10 @@ therefore usable in full. A TLP
 with payload needs one header credit and ceil(payload bytes / 16) data
 credits of its class. A memory read needs one non-posted header credit and no
 data credit. Credits are consumed in the cycle the first beat is taken.
+Every non-posted request that the bridge sends is a memory read, so it never
+uses non-posted data credits, and ``x_cred_npd_limit`` and ``x_cred_npd_inf``
+are ignored. They are kept so that the credit ports match the controller's
+flow-control interface.
 Operations between the two register files use no link credits.
 
 The bridge's consumed counters start from zero after a reset of side x, even
@@ -446,7 +458,7 @@ controller model in the testbench provides all of it.
 * It never presents a TLP with a payload over 512 bytes.
 * Both controllers are configured with the same max payload size, because the
   bridge never splits a TLP.
-* Its transmit readies do not depend on the bridge's valids.
+* Its transmit readies do not wait for the bridge's valids (Transmit port).
 * Its credit limits follow the PCIe rules, and it keeps ``x_clk`` running
   while the link is down unless it also holds ``x_rst_n`` low.
 * It discards a partial TLP on its transmit port when the link goes down.
@@ -1289,7 +1301,10 @@ Local containment is bounded in x's cycles, independently of side y. Every
 posted TLP and completion queued toward x is discarded (posted ones are
 counted in x's CNT_PEER_DROP), every read queued toward x is refused, and
 every tag outstanding on x's link is marked as owed a UR completion in one
-cycle. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+cycle. A refusal is taken in the cycle it is offered, whatever y's completion
+path does. A refused read keeps its non-posted slot until its UR completion
+has left the tracker toward y, so the refusals held for y never outnumber
+NP_DEPTH and always have room. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
 CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
 reads down.
 

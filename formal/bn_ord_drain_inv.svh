@@ -224,6 +224,8 @@ always_comb begin
               dut.u_p_beat_rel.gray_q == '0);
       `BN_FV_INV(dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0 &&
               dut.u_np_rel.gray_q == '0);
+      `BN_FV_INV(dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0 &&
+              dut.u_np_slot_rel.gray_q == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 &&
               dut.u_cpl_hdr_rel.gray_q == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 &&
@@ -237,6 +239,7 @@ always_comb begin
       `BN_FV_INV(dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+      `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
     end
@@ -247,6 +250,7 @@ always_comb begin
       `BN_FV_INV(dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+      `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
     end
@@ -271,7 +275,7 @@ always_comb begin
   p_entry_meta = '0;
   for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
     if (GW'(index) < p_in_array) begin
-      p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetch_q) + PH_IDX_W'(index)];
+      p_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetch_q) + PH_IDX_W'(index)];
       p_entry_meta = p_entry[HDR_W+:META_W];
       if (p_entry_meta.route == ROUTE_FWD || p_entry_meta.route == ROUTE_INT) begin
         p_real_queued = p_real_queued + 6'd1;
@@ -436,6 +440,7 @@ always_comb begin
     `BN_FV_INV(dut.np_publish == (n_take_q != n_pub_q));
     `BN_FV_INV(dut.u_wr.np_rel_q == NP_CW'(n_rs_q[2]));
     `BN_FV_INV(dut.u_wr.np_used_q == NP_CW'(n_adm_q - n_ret_q - n_rs_q[2]));
+    `BN_FV_INV(dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
 
     `BN_FV_INV(dut.u_np_clr.requested_q == NP_CW'(n_seen_q[2]));
     `BN_FV_INV(dut.u_np_clr.request_idx_q == n_seen_q[2][NP_IDX_W-1:0]);
@@ -444,7 +449,7 @@ always_comb begin
     if (dut.u_np_clr.install_q) begin
       `BN_FV_INV(dut.u_np_clr.install_idx_q == n_seen_q[3][NP_IDX_W-1:0]);
       `BN_FV_INV(dut.np_order_rdata ==
-              dut.u_np_order_array.g_slice[0].mem[n_seen_q[3][NP_IDX_W-1:0]]);
+              dut.u_np_order_array.g_flops.g_slice[0].mem[n_seen_q[3][NP_IDX_W-1:0]]);
     end
 
     `BN_FV_INV(dut.u_rd_np.fetched_q == NP_CW'(n_fetch_q));
@@ -456,6 +461,7 @@ always_comb begin
       `BN_FV_INV(dut.u_rd_np.head_idx_q == n_retired_q[NP_IDX_W-1:0]);
     end
     `BN_FV_INV(dut.u_rd_np.discard_left_q == '0);
+    `BN_FV_INV(dut.u_rd_np.held_q == '0);
     `BN_FV_INV(!dut.u_rd_np.requester_down_q);
   end
   if (CHECKS[0] && started && both_ran_q) begin
@@ -465,10 +471,15 @@ always_comb begin
     `BN_FV_INV(dut.u_np_pub_sync.u_sync.stage_q[0] == (NP_CW'(n_seen_q[0]) ^ (NP_CW'(n_seen_q[0]) >> 1)));
     `BN_FV_INV(dut.u_np_pub_sync.u_sync.stage_q[1] == (NP_CW'(n_seen_q[1]) ^ (NP_CW'(n_seen_q[1]) >> 1)));
     `BN_FV_INV(dut.u_np_rel.count_q == NP_CW'(n_retired_q));
+    `BN_FV_INV(dut.u_np_slot_rel.count_q == NP_CW'(n_retired_q));
     `BN_FV_INV(dut.u_np_rel.pending_q == '0);
+    `BN_FV_INV(dut.u_np_slot_rel.pending_q == '0);
     `BN_FV_INV(dut.u_np_rel.gray_q == (NP_CW'(n_retired_q) ^ (NP_CW'(n_retired_q) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel.gray_q == (NP_CW'(n_retired_q) ^ (NP_CW'(n_retired_q) >> 1)));
     `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[0] == (NP_CW'(n_rs_q[0]) ^ (NP_CW'(n_rs_q[0]) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[0] == (NP_CW'(n_rs_q[0]) ^ (NP_CW'(n_rs_q[0]) >> 1)));
     `BN_FV_INV(dut.u_np_rel_sync.u_sync.stage_q[1] == (NP_CW'(n_rs_q[1]) ^ (NP_CW'(n_rs_q[1]) >> 1)));
+    `BN_FV_INV(dut.u_np_slot_rel_sync.u_sync.stage_q[1] == (NP_CW'(n_rs_q[1]) ^ (NP_CW'(n_rs_q[1]) >> 1)));
   end
 end
 
@@ -487,7 +498,7 @@ always_comb begin
       logic [NP_IDX_W-1:0] slot;
       logic [ORDER_W-1:0] word;
       slot = NP_IDX_W'(n_retired_q) + NP_IDX_W'(index);
-      word = dut.u_np_order_array.g_slice[0].mem[slot];
+      word = dut.u_np_order_array.g_flops.g_slice[0].mem[slot];
       if (GW'(index) < n_seen_q[3] - n_retired_q) begin
         `BN_FV_INV(dut.u_np_clr.cleared_q[slot] != dut.u_np_clr.waiting_q[slot]);
         if (dut.u_np_clr.waiting_q[slot]) begin
@@ -528,7 +539,7 @@ always_comb begin
   c_beats_left = 0;
   for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
     if (GW'(index) < c_we_q - c_fetch_q) begin
-      entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
+      entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
       c_beats_left = c_beats_left + 7'(entry[HDR_W+META_W+:BEAT_CNT_W]);
     end
   end
@@ -596,7 +607,7 @@ always_comb begin
     `BN_FV_INV(dut.u_rd_cpl.in_tlp_q == (dut.u_rd_cpl.beat_num_q != '0));
     for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
       logic [CPL_ENTRY_W-1:0] entry;
-      entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
+      entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
       if (GW'(index) < c_we_q - c_fetch_q) begin
         `BN_FV_INV(entry[HDR_W+META_W+:BEAT_CNT_W] <= BEAT_CNT_W'(MAX_BEATS));
       end
