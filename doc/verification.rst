@@ -442,10 +442,7 @@ output has its need met. At length 1 a fault shows up this way rather than as
 a trace from reset. The proof took 140 CPU seconds before the crossing halves
 took their reset catches from bn_top, and 152 and 159 CPU seconds in two runs
 before the handshake's peer reset synchronizers were added. With the catches
-in the harness it passed in 347 s of wall clock beside other work, on a copy
-of the harness whose array paths were corrected to the flop branch of
-bn_rf_2c (g_flops.g_slice). The harness as it stands names the old path and
-does not elaborate, and neither does that of bn_ord_drain. It replaces a posted order proof of induction length
+in the harness it passed in 387 s of wall clock beside other work. It replaces a posted order proof of induction length
 6 and a bounded run of all these properties to depth 36, which took 133 and 45
 CPU seconds on the same machine. With yices in place of bitwuzla, the same
 proof gave no result within 10 minutes of wall-clock time on the same shared

@@ -117,7 +117,7 @@ targets are the requirements' figures.
 | bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.2% of lines (1,126 of 1,147), 99.0% of branches (2,357 of 2,382), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 20 passed and 3 failed: bn_ord one_clock and bn_ord_drain queues and long do not elaborate, because their harnesses name the array path `g_slice` that the macro mapping of bn_rf_2c moved under `g_flops` (run before the merge of the data array checker and the macro build). With that path corrected in a copy, one_clock and queues passed and long failed as it must. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles, on the corrected copy), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound (on the corrected copy) and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | As a whole before the last merge of main: 20 passed and 3 failed, because bn_ord one_clock and bn_ord_drain queues and long named an array path that main has since corrected. On the merged RTL, bn_ord one_clock, bn_ord_drain queues and bn_ord_hold stopped_clock were run again alone and passed, and the other runs were not repeated. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 27, one row at a time | every mutant killed or waived | 25 killed, 2 waived (m20, m21), none surviving. m07, m13, m16, m17, m22, m24 and m31 were run on this RTL and the other rows on the RTL before the last handshake change. m03, m15 and m25 left the table with the logic they sat on | `dv/mutants/run.sh <id>` |
