@@ -1,8 +1,9 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
-# The two-clock run of bn_ord needs about 400 s of one core and took 812 s of wall clock in
-# CI beside other work, so each run gets 1,800 s.
+# Each run gets 1,800 CPU-s, well over the 400 CPU-s of the two-clock run of bn_ord.
+# formal/run.sh counts CPU time, because on a loaded machine that run has taken over
+# 1,800 s of wall clock.
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
@@ -29,7 +30,7 @@ FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
-	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) s each"
+	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) CPU-s each"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) formal-results || true
 	@echo "formal: summary"
 	@pass=0; fail=0; known=0; \
@@ -45,15 +46,15 @@ formal:
 	[ $$fail -eq 0 ]
 
 # Start the longest runs first, so that the last of them does not run alone
-FORMAL_FIRST := bn_ord:two_clock bn_ord:stopped_clock bn_ord_hold:single_two bn_ord:order \
-                bn_npt_drain:cover bn_npt_drain:refuse
+FORMAL_FIRST := bn_ord:two_clock bn_ord:stopped_clock bn_ord_hold:single_two bn_ord:contain \
+                bn_ord:cover bn_npt_drain:refuse bn_npt_drain:cover
 formal-results: $(filter $(foreach r,$(FORMAL_FIRST),$(FORMAL_DIR)/$(subst :,_,$(r)).result),$(FORMAL_RESULTS)) \
                 $(FORMAL_RESULTS)
 
 formal-deep:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DEEP_RESULTS)
-	@echo "formal-deep: $(words $(FORMAL_DEEP_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_DEEP_TIMEOUT) s each"
+	@echo "formal-deep: $(words $(FORMAL_DEEP_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_DEEP_TIMEOUT) CPU-s each"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
 	  FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) formal-deep-results || true
 	@pass=0; fail=0; \
