@@ -4,11 +4,14 @@ SHELL := /bin/bash
 BUILD ?= build
 export TMPDIR := /tmp
 
-# Cache the C++ compiles of Verilator builds in the build folder, when ccache is installed
+# Cache the C++ compiles of Verilator builds in the build folder, when ccache is installed.
+# The mutant builds share the cache, so the paths are taken relative to the tree and the
+# generated headers count even when they are newer than the compile.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
-export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 RTL_FILES := $(shell sed 's/\#.*//' rtl/bn_top.f)

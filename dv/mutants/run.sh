@@ -32,18 +32,16 @@ left() {
   echo $seconds
 }
 
-# Build at -O0 and without coverage, because a mutant build runs only its short
-# catching tests. Most mutants leave every generated header as it was, so ccache
-# serves the C++ files that they do not change. OPT_SLOW is left empty, which is
-# -O0 as well, because the fast and slow precompiled headers would otherwise
-# share one cache entry and the slow files would miss.
+# Build the top level at -O0 and without coverage, because a mutant build runs
+# only its short catching tests. Most mutants leave every generated header as it
+# was, so ccache serves the C++ files that they do not change. OPT_SLOW is left
+# empty, which is -O0 as well, because the fast and slow precompiled headers
+# would otherwise share one cache entry and the slow files would miss. The
+# bn_npt unit builds keep the flags of make test, so that its objects serve them.
 MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
 mkdir -p "$out"
-npt_flags=$(realpath "$out")/npt_flags.mk
-[ -n "${MUTANT_WORKER:-}" ] || echo 'override NPT_UNIT_FLAGS := $(subst OPT_SLOW=-O0,OPT_SLOW=,$(filter-out --coverage-%,$(NPT_UNIT_FLAGS)))' \
-  > "$npt_flags"
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$(realpath "$out")/ccache CCACHE_BASEDIR=$(realpath "$out")
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache} CCACHE_BASEDIR=$PWD
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
@@ -94,7 +92,7 @@ run_npt() {
   for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
     unit=$dir/build/npt-unit/$config
     echo "mutants: $dir test-npt $config" >> "$dir/test.log"
-    timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk -f "$npt_flags" BUILD=build \
+    timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk BUILD=build \
       "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
     if [ ! -x "$unit/Vtb_npt" ]; then
       if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
@@ -194,7 +192,7 @@ prime() {
   local dir=$1 base=$2 config
   if [ "$base" = npt ]; then
     for config in $(value_of -f dv/unit/npt/npt.mk print-NPT_UNIT_CONFIGS); do
-      timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk -f "$npt_flags" BUILD=build \
+      timeout "$(left)" make -C "$dir" -f dv/unit/npt/npt.mk BUILD=build \
         "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
     done
   else

@@ -11,8 +11,10 @@ NPT_UNIT_TB := dv/unit/npt/tb_npt.sv dv/unit/npt/npt_tests.svh
 
 # The simulation takes a second, so the C++ is built without optimization. Each
 # build carries coverage, and make coverage reads the data files of these runs.
+# OPT_SLOW is left empty, which is -O0 as well, so that the two precompiled
+# headers get separate ccache entries and the mutant builds find the objects.
 NPT_UNIT_FLAGS := --binary --assert --timing -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --top-module tb_npt -Idv/unit/npt \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0" --top-module tb_npt -Idv/unit/npt \
   --coverage-line --coverage-user
 NPT_UNIT_COV := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
 
