@@ -18,10 +18,9 @@ mutants-npt:
 	@MUTANT_BUILD=$(BUILD)/mutants-npt MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_LIMIT=$(MUTANT_LIMIT) MUTANT_TESTS='^test-npt$$' dv/mutants/run.sh
 
-# Mutant share of CI. It stays at the bn_npt rows until every row of the table is
-# killed or waived, and CI_MUTANTS=mutants on the command line or in the
-# environment runs the whole table.
-CI_MUTANTS ?= mutants-npt
+# Mutant share of CI, the whole table. CI_MUTANTS=mutants-npt on the command line
+# or in the environment runs the bn_npt rows alone.
+CI_MUTANTS ?= mutants
 
 .PHONY: mutants mutants-npt ci-mutants
 
