@@ -6,8 +6,9 @@
 # count for that. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row)
 # can be set on the command line.
 
+# A row takes 10 to 130 CPU-s, and the limit leaves room for a loaded machine
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_LIMIT ?= 1500
+MUTANT_LIMIT ?= 3600
 
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \

@@ -33,12 +33,14 @@ left() {
 }
 
 # Build the top level at -O0 and without coverage, because a mutant build runs
-# only its short catching tests. Most mutants leave every generated header as it
-# was, so ccache serves the C++ files that they do not change. OPT_SLOW is left
-# empty, which is -O0 as well, because the fast and slow precompiled headers
-# would otherwise share one cache entry and the slow files would miss. The
-# bn_npt unit builds keep the flags of make test, so that its objects serve them.
-MUTANT_CXX='-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
+# only its short catching tests. ccache serves the C++ groups that a mutant
+# leaves as they were. The data-flow optimization is off, because it numbers its
+# temporaries across the whole design, so one changed line could rename them in
+# the model header and every group was compiled again. OPT_SLOW is left empty,
+# which is -O0 as well, because the fast and slow precompiled headers would
+# otherwise share one cache entry and the slow files would miss. The bn_npt unit
+# builds keep the flags of make test, so that its objects serve them.
+MUTANT_CXX='-fno-dfg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
 mkdir -p "$out"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache} CCACHE_BASEDIR=$PWD
