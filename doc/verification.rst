@@ -308,7 +308,7 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 1,800 seconds. The bn_ord harness has 4 posted header
+time, each limited to 1,800 CPU-seconds. The bn_ord harness has 4 posted header
 slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
 completion header slots. The last two are below the minimum of the parameter
 table, which the RTL accepts, so the non-posted and completion pointers and
@@ -747,13 +747,17 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Mutant builds compile their C++ at -O0 without coverage. Before the
-rows, the unmutated tree of every build that a row needs is compiled with the
+up to date. Top-level mutant builds compile their C++ at -O0 without coverage
+and without Verilator's data-flow optimization, which numbers its temporaries
+across the whole design, so that a changed line would rename them in the model
+header and every C++ group would be compiled again. Before the rows, the
+unmutated tree of every top-level build that a row needs is compiled with the
 same settings, also where ``make test`` stands in for its runs, so that ccache
-holds its objects. Most mutants leave every generated header as it was and
-change one or two of the C++ groups that Verilator writes, so their builds
-compile only those groups. Every row prints its wall and CPU time. A row
-stopped by the wall-clock limit has no verdict, fails the target and cannot be
+holds its objects. The bn_npt unit builds of the mutants use the flags of
+``make test`` and share its ccache, so they compile only what the mutant
+changes. A mutant then compiles only the C++ groups that its line changes.
+Every row prints its wall and CPU time. A row stopped by the wall-clock limit
+(MUTANT_LIMIT, one hour) has no verdict, fails the target and cannot be
 waived. ``dv/mutants/waivers.tsv`` holds at most two waivers, each with its
 reason.
 
@@ -823,6 +827,8 @@ dv/mutants/run.sh   Every row but m20 and m21, one at a   The unmutated runs pas
                     time, on the present RTL              m33 by the sweep, m34 by ido_held), m03, m15 and m25
                                                           survived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
+make mutants        All 30 rows in one CI run, on the     The unmutated runs passed in make test. 25 killed, m03,
+                    RTL before the macro mapping          m15 and m25 survived, m20 and m21 waived
 =================== ===================================== ==========================================================
 
 Three rows survive, and neither waiver is free for them:
@@ -854,58 +860,82 @@ in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
 at 25 to 100%, with and without writes toward the same side) and in the first
 34 to 48 us of random seeds 101 to 103. The copy is not kept.
 
-With three survivors the full table fails, so CI runs ``make mutants-npt``
-through ``make ci-mutants``, and ``CI_MUTANTS=mutants`` switches it to the
-whole table once every row is killed or waived. The full table also needs
-about 2,300 CPU-seconds, which CI's half hour on two cores cannot hold together
-with the other targets.
+CI runs the whole table through ``make ci-mutants`` (CI_MUTANTS in
+``dv/mutants/mutants.mk``), so a surviving row fails CI. ``CI_MUTANTS=mutants-npt``
+runs the bn_npt rows alone.
 
 Continuous integration
 ======================
 
 ``.ci/run`` runs two lanes side by side. The simulation lane runs lint and
-test, then coverage, then the mutant share, and the proof lane runs elab and
-then formal. The simulation lane runs five nice levels down, so that the
-formal runs keep their pace within their wall-clock limit (then 900 s, now 1,800 s). Each lane
-stops at its first failed step, and the run fails if either lane does. Every
+test, then coverage, then the whole mutant table, and the proof lane runs elab
+and then formal. The simulation lane runs five nice levels below the niceness
+that CI starts with, so that the formal runs keep their pace. Each lane stops
+at its first failed step, and the run fails if either lane does. Every
 top-level build prints its wall and CPU time and the CPU time of its
-verilation, every simulation and mutant row prints its own, and ``.ci/run``
-sums wall and CPU time per step.
+verilation, every simulation, formal run and mutant row prints its own, and
+``.ci/run`` sums wall and CPU time per step and per lane and prints the load
+average at the end.
 
-The last run with the whole table, ``CI_MUTANTS=mutants .ci/run`` with an
-empty HOME in a clean clone, was held to two cores of a machine whose other
-six cores ran layouts. Other work shared those two cores as well, with a load
-average of 23 to 35, so the wall times below are stretched and only the CPU
-times carry over to a machine of your own.
+The steps share work where a check allows it:
+
+- Every top-level and bn_npt unit build carries coverage, so ``make coverage``
+  reads the data files of the ``make test`` runs and builds nothing.
+- The bn_npt unit builds of the mutants use the flags of ``make test`` and its
+  ccache, so the unmutated unit builds cost only their verilation.
+- The top-level mutant builds leave out the data-flow optimization, so a
+  mutant compiles only the C++ groups that its line changes.
+- Each mutant builds only the build of its catching run and stops at its first
+  failed check.
+- The formal runs that take longest start first. Each run is limited to
+  FORMAL_TIMEOUT (1,800) CPU-seconds rather than wall clock, so a loaded
+  machine slows a run but does not stop it.
+
+Every check of the steps is kept: the same tests, assertions, proofs with
+their depths and unbounded modes, coverage figures and mutant rows.
+
+The last complete measurement, ``CI_MUTANTS=mutants .ci/run`` in a clean clone
+with an empty HOME before these changes, was held to four cores at nice 10 on a
+machine whose other work kept a load average of 21 to 35. The wall times are
+therefore stretched, and only the CPU times carry over to a machine of your
+own.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  2,636    1,765   369, 66 and 92 passed, 0 failed
-coverage    3        2       Lines 1,078 of 1,101, branches 2,328 of 2,354, 25 of 25 cover points
-mutants     2,774    2,300   22 killed, 6 survived, 2 waived, so the step failed
-elab        356      28      Passed
-formal      3,344    666     17 passed, 1 known issue, 3 stopped at the 900 s limit
-whole run   5,414    4,761   Failed (mutants and formal)
+lint, test  2,826    1,177   369, 66 and 95 passed, 0 failed
+coverage    8        1       Lines 1,126 of 1,147, branches 2,357 of 2,382, 25 of 25 cover points
+mutants     3,588    1,722   25 killed, 3 survived (m03, m15, m25), 2 waived, so the step failed
+elab        499      15      Passed
+formal      6,337    574     15 passed, 1 known issue, 7 stopped at the former 1,800 s wall-clock limit
+whole run   6,836    3,489   Failed (mutants and formal)
 =========== ======== ======= ======================================================================
 
-The three formal runs that reached their limit (bn_ord two_clock, order and
-stopped_clock) got about a tenth of a core under that load, and they were cut
-short, so the formal CPU time above is low. Run again with
-``FORMAL_TIMEOUT=2700`` on the same cores, all three passed, in 2,142, 1,468
-and 1,421 s of wall clock, so the formal verdicts are 20 passed and 1 known
-issue, as before. The last ``make formal`` on an 8-core machine took 984
-CPU-seconds. The top-level builds took 290 (default),
-169 (small), 196 (large) and 77 (plain) CPU-seconds, of which 10 to 18 were
-verilation and the rest C++ compile and link. The 60 top-level simulations
-took 567 CPU-seconds, the longest being the large-build random runs at about
-60 each. In the mutant step, compiling the unmutated trees for the cache took
-418 CPU-seconds (224 of them for the four bn_npt unit builds). A mutant whose
-generated headers stay as they were then took 15 to 60 CPU-seconds, and one
-that changes a header, which recompiles every group, 80 to 250. Without the
-primed cache, the whole table took about 71 CPU-minutes in an earlier run.
+The seven formal runs that reached the wall-clock limit (bn_ord two_clock,
+stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, and
+bn_ord_drain queues) got about a twentieth of a core under that load, so the
+formal CPU time above is low. The last ``make formal`` on an 8-core machine
+took 984 CPU-seconds, so a complete run of this table needs about 3,900
+CPU-seconds, 33 minutes of two cores of its own.
 
-With a complete formal step, CI needs about 5,100 CPU-seconds, which is at
-least 42 minutes on two cores of its own, so it does not meet the half hour.
-The mutant step and the test step are most of it. In the test step, the four
-coverage builds take 732 CPU-seconds and the top-level simulations 567.
+In the test step, the four top-level builds took 491 CPU-seconds (156 default,
+149 large, 120 small, 66 plain) and the 63 top-level simulations 348, of which
+the 12 random seeds took 255. Lint, the register test, the reference check and
+the four bn_npt unit builds and runs took the other 338. In the mutant step,
+compiling the unmutated trees for the cache took 280 CPU-seconds (151 of them
+for the bn_npt unit builds, which now come from the cache of ``make test``). Most
+rows took 9 to 49 CPU-seconds. Six top-level rows took 59 to 148 (m01, m23,
+m32, m26, m05 and m30), and m01, the one examined, compiled every C++ group
+again because it renamed data-flow temporaries in the model header. The waived
+m20 took 177, because it runs all four bn_npt builds to the end.
+
+The present tree has not been measured in a complete CI run. Its bn_npt
+mutant builds find their objects in the cache of ``make test``: the tags8
+build of ``make -f dv/unit/npt/npt.mk`` took 48 CPU-seconds in one tree and 4
+in a copy of it that shared the cache. Verilating the small build with and
+without m01 and the mutant flags showed that without the data-flow
+optimization the row changes no header and four of the 81 C++ files, where
+with it the row renamed temporaries in the model header. The macro build adds a fifth top-level build, its nine runs and a
+fourth lint configuration. CI therefore still needs more than half an hour of
+two cores, and the largest shares left are the five top-level builds at -O1,
+the formal step and the top-level simulations.

@@ -62,18 +62,16 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 
 ## Running
 
-CI runs `make lint test elab formal coverage` and a share of the mutant table through
-`.ci/run`, which installs what Debian serves of the tools it uses and passes with an empty HOME.
-It runs two lanes side by side. One runs lint, test, coverage and the mutants, and the other
-runs elab and formal, so that the proofs keep both cores busy while the test builds wait on each
-other.
-Each lane stops at its own first failure, and `.ci/run` prints the wall and CPU time of every
-step. The mutant share is set by CI_MUTANTS in `dv/mutants/mutants.mk`. It is `mutants-npt`
-until every row of the table is killed or waived, and `CI_MUTANTS=mutants .ci/run` runs the
-whole table, in which a survivor fails CI. Every top-level build, simulation and mutant row
-prints its own wall and CPU time. The tools are Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at
-`$FLOW_HOME`.
+CI runs `make lint test elab formal coverage mutants` through `.ci/run`, which installs what
+Debian serves of the tools it uses and passes with an empty HOME. It runs two lanes side by
+side. One runs lint, test, coverage and the whole mutant table, and the other runs elab and
+formal, so that the proofs keep both cores busy while the test builds wait on each other.
+Each lane stops at its own first failure, and a surviving mutant fails CI. `.ci/run` prints the
+wall and CPU time of every step and lane, and every top-level build, simulation, formal run and
+mutant row prints its own. `CI_MUTANTS=mutants-npt .ci/run` runs only the bn_npt rows of the
+table. A formal run is limited in CPU time (1,800 s), not in wall clock. The tools are
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (Debian), Icarus
+Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 
 | Target | What it does |
 |---|---|
@@ -84,10 +82,10 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
 | `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord, hours of one core each (outside CI) |
-| `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
+| `make mutants` | Runs the whole mutant table against its catching tests (in CI) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
-| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
+| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants` (the whole table) by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
 | `make units` | Cells and flops per unit instance, after `make synth` (outside CI) |
@@ -119,9 +117,9 @@ targets are the requirements' figures.
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 22 passed and 1 run failing as a listed known issue (bn_ord_hold stopped_clock). Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 30, one row at a time | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), on the RTL before the last handshake change; the unmutated runs passed | `dv/mutants/run.sh <id>` |
+| Mutants, all 30 | every mutant killed or waived | 25 killed, 3 survived (m03, m15, m25), 2 waived (m20, m21), in one run of the whole table on the RTL before the macro mapping; the unmutated runs passed | `make mutants` (in `.ci/run`) |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | 3,489 CPU-seconds and 114 minutes on four cores shared with other work (load average 21 to 35), before the cuts of the mutant builds, failed on the 3 surviving mutants and on seven formal runs stopped at the former 1,800 s wall-clock limit. About 3,900 CPU-seconds with a complete formal step, 33 minutes on two cores of its own. Not yet run to its end on two cores | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 563,211 cells, 24 SRAM macros, 97,130 flops, worst setup slack +557.6 ps at the slow corner before placement, on the RTL before the last bn_npt, bn_pm and handshake fixes | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 300,045 cells, 32 SRAM macros, 53,908 flops, worst setup slack +564.9 ps at the slow corner before placement, 720 crossing endpoints each way all under their exceptions | `make synth TOP_PARAMS=...` |
 | One top-level test on the reduced top netlist (posted, seed 11) | passes as on the RTL | passed, 216 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, on the netlist before the reset catch and the reset cleanup of the read-half output stages (not compared with an RTL run at the same sizes) | `make gl-test` |
@@ -222,21 +220,27 @@ not passed on every unit and one known issue can act on stale state.
   bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
   header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
   at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
-- Formal time limit: a formal run has 1,800 s of wall clock. With the former 900 s, on two
-  cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
-  stopped_clock reached the limit in one CI run, and passed when run again with
-  `FORMAL_TIMEOUT=2700`. In the last CI run on eight cores beside a layout, two_clock took 812 s.
-- Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the full
-  table fails and only the bn_npt share runs in CI. m03 is the reset value of a flag that
-  qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and m25 a
-  branch of bn_tx that the ports cannot reach. The whole table has not been run in one
-  `make mutants` since m29, m11 and m12 were replaced, only row by row.
-- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
-  two cores, over the half hour. The four coverage builds of the test step (732 CPU-seconds)
-  and the mutant builds that change a generated header (80 to 250 CPU-seconds each) are the
-  largest shares. The CI of the default `mutants-npt` share took 776 s and 4,339 CPU-seconds
-  on eight otherwise idle cores, which is at least 36 minutes on two cores. It has not been run
-  on two cores.
+- Formal time limit: a formal run is stopped at 1,800 CPU-seconds (FORMAL_TIMEOUT), counted
+  over all of its processes, or at four times that in wall clock. Under the former limit of
+  1,800 s of wall clock, on four cores shared with other work (load average 21 to 35), seven
+  runs reached it in one CI run with about a twentieth of a core each (bn_ord two_clock,
+  stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, bn_ord_drain
+  queues).
+- Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the
+  mutant step of CI, which now runs the whole table, fails. m03 is the reset value of a flag
+  that qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and
+  m25 a branch of bn_tx that the ports cannot reach. One `make mutants` of the whole table
+  gave 25 killed, 3 survived and 2 waived.
+- CI time: the last complete CI run with the whole mutant table, before the cuts of the mutant
+  builds, took 3,489 CPU-seconds with seven formal runs cut short (1,177 lint and test, 1,722
+  mutants, 574 formal, 16 coverage and elab), so about 3,900 CPU-seconds with a complete
+  formal step (984 on an 8-core machine). That is about 33 minutes on two cores of its own,
+  over the half hour, and the macro build adds one more top-level build and its runs. The bn_npt
+  mutant builds now come from the cache of `make test` (151 CPU-seconds of priming in that
+  run), and the top-level mutant builds leave out the data-flow optimization, which renamed
+  temporaries in the model header for m01, so that every C++ group was compiled again. Six
+  top-level rows took 59 to 148 CPU-seconds each in that run. Neither saving has been measured in a complete CI run, and CI has not been run
+  to its end on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of the reduced top netlist (counted
   before the last reset changes) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
