@@ -6,7 +6,7 @@
 # count for that. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row)
 # can be set on the command line.
 
-# A row takes 10 to 130 CPU-s, and the limit leaves room for a loaded machine
+# A row takes 9 to 177 CPU-s, and the limit leaves room for a loaded machine
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_LIMIT ?= 3600
 
