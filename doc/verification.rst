@@ -747,15 +747,16 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Top-level mutant builds compile their C++ at -O0 without coverage
-and without Verilator's data-flow optimization, which numbers its temporaries
-across the whole design, so that a changed line would rename them in the model
-header and every C++ group would be compiled again. Before the rows, the
+up to date. Top-level mutant builds compile their C++ at -O0 without coverage,
+each generated file alone, and without Verilator's data-flow optimization,
+which numbers its temporaries across the whole design, so that a changed line
+would rename them in the model header and every file would be compiled again. Before the rows, the
 unmutated tree of every top-level build that a row needs is compiled with the
 same settings, also where ``make test`` stands in for its runs, so that ccache
 holds its objects. The bn_npt unit builds of the mutants use the flags of
 ``make test`` and share its ccache, so they compile only what the mutant
-changes. A mutant then compiles only the C++ groups that its line changes.
+changes. A top-level mutant then compiles only the C++ files that its line
+changes.
 Every row prints its wall and CPU time. A row stopped by the wall-clock limit
 (MUTANT_LIMIT, one hour) has no verdict, fails the target and cannot be
 waived. ``dv/mutants/waivers.tsv`` holds at most two waivers, each with its
@@ -883,8 +884,9 @@ The steps share work where a check allows it:
   reads the data files of the ``make test`` runs and builds nothing.
 - The bn_npt unit builds of the mutants use the flags of ``make test`` and its
   ccache, so the unmutated unit builds cost only their verilation.
-- The top-level mutant builds leave out the data-flow optimization, so a
-  mutant compiles only the C++ groups that its line changes.
+- The top-level mutant builds compile each C++ file alone and leave out the
+  data-flow optimization, so a mutant compiles only the files that its line
+  changes.
 - Each mutant builds only the build of its catching run and stops at its first
   failed check.
 - The formal runs that take longest start first. Each run is limited to
@@ -932,10 +934,17 @@ m20 took 177, because it runs all four bn_npt builds to the end.
 The present tree has not been measured in a complete CI run. Its bn_npt
 mutant builds find their objects in the cache of ``make test``: the tags8
 build of ``make -f dv/unit/npt/npt.mk`` took 48 CPU-seconds in one tree and 4
-in a copy of it that shared the cache. Verilating the small build with and
-without m01 and the mutant flags showed that without the data-flow
-optimization the row changes no header and four of the 81 C++ files, where
-with it the row renamed temporaries in the model header. The macro build adds a fifth top-level build, its nine runs and a
+in a copy of it that shared the cache. Without the data-flow optimization m01
+changes no header and four of the 81 C++ files of the small build, where with
+it the row renamed temporaries in the model header. Run alone with
+``dv/mutants/run.sh <id>`` after m02 had filled the cache, m01 took 25
+CPU-seconds and m33 38 with the present flags, against 49 and 53 with the C++
+files compiled in Verilator's two groups. The first build with every file
+compiled alone costs about twice as much (m02 with its full build took 181
+CPU-seconds against 88), so each of the two top-level builds that fill the
+cache costs about 90 CPU-seconds more, which the 23 top-level rows repay if
+they save about 8 CPU-seconds each. The five rows that cost most in the run above have not been
+run with the present flags. The macro build adds a fifth top-level build, its nine runs and a
 fourth lint configuration. CI therefore still needs more than half an hour of
 two cores, and the largest shares left are the five top-level builds at -O1,
 the formal step and the top-level simulations.

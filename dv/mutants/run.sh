@@ -33,14 +33,17 @@ left() {
 }
 
 # Build the top level at -O0 and without coverage, because a mutant build runs
-# only its short catching tests. ccache serves the C++ groups that a mutant
-# leaves as they were. The data-flow optimization is off, because it numbers its
-# temporaries across the whole design, so one changed line could rename them in
-# the model header and every group was compiled again. OPT_SLOW is left empty,
-# which is -O0 as well, because the fast and slow precompiled headers would
-# otherwise share one cache entry and the slow files would miss. The bn_npt unit
-# builds keep the flags of make test, so that its objects serve them.
-MUTANT_CXX='-fno-dfg -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
+# only its short catching tests. Each generated C++ file is compiled alone, so
+# ccache serves every file that a mutant leaves as it was. That doubles the
+# unmutated build, which loads the 100 MB precompiled header once per file, and
+# it halves a row (m01 took 25 CPU-s instead of 59). The data-flow optimization
+# is off, because it numbers its temporaries across the whole design, so one
+# changed line could rename them in the model header and every file was
+# compiled again. OPT_SLOW is left empty, which is -O0 as well, because the fast
+# and slow precompiled headers would otherwise share one cache entry and the
+# slow files would miss. The bn_npt unit builds keep the flags of make test, so
+# that its objects serve them.
+MUTANT_CXX='-fno-dfg --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
 mkdir -p "$out"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache} CCACHE_BASEDIR=$PWD

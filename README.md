@@ -225,7 +225,8 @@ not passed on every unit and one known issue can act on stale state.
   1,800 s of wall clock, on four cores shared with other work (load average 21 to 35), seven
   runs reached it in one CI run with about a twentieth of a core each (bn_ord two_clock,
   stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, bn_ord_drain
-  queues).
+  queues). Under the CPU limit, on two cores shared with the same work, bn_ord two_clock passed
+  in 2,149 s of wall clock and 440 CPU-seconds (`.ci/run`).
 - Mutants: 3 rows survive (m03, m15, m25) and both waivers are used by m20 and m21, so the
   mutant step of CI, which now runs the whole table, fails. m03 is the reset value of a flag
   that qualifies a valid, m15 a credit counter that no TLP the bridge sends can advance, and
@@ -237,9 +238,11 @@ not passed on every unit and one known issue can act on stale state.
   formal step (984 on an 8-core machine). That is about 33 minutes on two cores of its own,
   over the half hour, and the macro build adds one more top-level build and its runs. The bn_npt
   mutant builds now come from the cache of `make test` (151 CPU-seconds of priming in that
-  run), and the top-level mutant builds leave out the data-flow optimization, which renamed
-  temporaries in the model header for m01, so that every C++ group was compiled again. Six
-  top-level rows took 59 to 148 CPU-seconds each in that run. Neither saving has been measured in a complete CI run, and CI has not been run
+  run), and the top-level mutant builds compile each C++ file alone and leave out the data-flow
+  optimization, which renamed temporaries in the model header for m01, so that every file was
+  compiled again. Run alone, m01 then took 25 CPU-seconds instead of 59 and m33 38 instead of
+  43, while the first top-level build of the cache costs about twice as much (`dv/mutants/run.sh
+  <id>`). Neither saving has been measured in a complete CI run, and CI has not been run
   to its end on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of the reduced top netlist (counted
   before the last reset changes) sit in
