@@ -992,9 +992,13 @@ whole run   6,836    3,489   Failed (mutants and formal)
 The seven formal runs that reached the wall-clock limit (bn_ord two_clock,
 stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, and
 bn_ord_drain queues) got about a twentieth of a core under that load, so the
-formal CPU time above is low. The last ``make formal`` on an 8-core machine
-took 984 CPU-seconds, so a complete run of this table needs about 3,900
-CPU-seconds, 33 minutes of two cores of its own.
+formal CPU time above is low. In a later ``.ci/run`` of the present tree on two
+cores (``taskset -c 6-7``, nice 10, load average 15 to 24), the first 18 of the
+23 formal runs passed under the CPU limit and took 1,546 CPU-seconds: bn_ord
+two_clock 440 (in 2,149 s of wall clock), bn_ord_hold one_clock 322 and single
+195, bn_ord stopped_clock 143 and one_clock 119, and 327 for the other 13.
+With that formal step the run above needs at least 4,400 CPU-seconds, 37
+minutes of two cores of its own.
 
 In the test step, the four top-level builds took 491 CPU-seconds (156 default,
 149 large, 120 small, 66 plain) and the 63 top-level simulations 348, of which
