@@ -993,12 +993,13 @@ The seven formal runs that reached the wall-clock limit (bn_ord two_clock,
 stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, and
 bn_ord_drain queues) got about a twentieth of a core under that load, so the
 formal CPU time above is low. In a later ``.ci/run`` of the present tree on two
-cores (``taskset -c 6-7``, nice 10, load average 15 to 24), the first 18 of the
-23 formal runs passed under the CPU limit and took 1,546 CPU-seconds: bn_ord
-two_clock 440 (in 2,149 s of wall clock), bn_ord_hold one_clock 322 and single
-195, bn_ord stopped_clock 143 and one_clock 119, and 327 for the other 13.
-With that formal step the run above needs at least 4,400 CPU-seconds, 37
-minutes of two cores of its own.
+cores (``taskset -c 6-7``, nice 10, load average 15 to 24), the formal step
+passed under the CPU limit with 22 runs passed and 1 known issue, in 3,521 s
+and 1,816 CPU-seconds: bn_ord two_clock 440 (in 2,149 s of wall clock),
+bn_ord_hold one_clock 322 and single 195, bn_ord_drain queues 151, bn_ord
+stopped_clock 143 and one_clock 119, and 446 for the other 17. With that
+formal step the run above needs about 4,700 CPU-seconds, 39 minutes of two
+cores of its own.
 
 In the test step, the four top-level builds took 491 CPU-seconds (156 default,
 149 large, 120 small, 66 plain) and the 63 top-level simulations 348, of which

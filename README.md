@@ -119,7 +119,7 @@ targets are the requirements' figures.
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 27, one row at a time | every mutant killed or waived | 25 killed, 2 waived (m20, m21), none surviving. m07, m13, m16, m17, m22, m24 and m31 were run on this RTL and the other rows on the RTL before the last handshake change. m03, m15 and m25 left the table with the logic they sat on | `dv/mutants/run.sh <id>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | 3,489 CPU-seconds and 114 minutes on four cores shared with other work (load average 21 to 35), before the cuts of the mutant builds, failed on the 3 surviving mutants and on seven formal runs stopped at the former 1,800 s wall-clock limit. At least 4,400 CPU-seconds with a complete formal step, 37 minutes on two cores of its own. Not yet run to its end on two cores | `CI_MUTANTS=mutants .ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | 3,489 CPU-seconds and 114 minutes on four cores shared with other work (load average 21 to 35), before the cuts of the mutant builds, failed on the 3 surviving mutants and on seven formal runs stopped at the former 1,800 s wall-clock limit. About 4,700 CPU-seconds with the complete formal step of a later two-core run (1,816 CPU-seconds), 39 minutes on two cores of its own. Not yet run to its end on two cores | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 384,413 cells, 62,958 flops, 24 SRAM macros and 32 register file macros, worst setup slack +550.4 ps at the slow corner before placement, 465 crossing endpoints each way all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 183,523 cells, 32,916 flops, 32 SRAM macros and 8 register file macros, worst setup slack +593.9 ps at the slow corner before placement, 464 crossing endpoints each way all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 585 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,099 posted and 4,751 completion cycles stalled inside a TLP | `make gl-test` |
@@ -239,10 +239,9 @@ not passed on every unit and one known issue can act on stale state.
   2 waived.
 - CI time: the last complete CI run with the whole mutant table, before the cuts of the mutant
   builds, took 3,489 CPU-seconds with seven formal runs cut short (1,177 lint and test, 1,722
-  mutants, 574 formal, 16 coverage and elab). In a later run on two cores, 18 of the 23 formal
-  runs alone took 1,546 CPU-seconds, so CI needs at least 4,400 CPU-seconds, 37 minutes on two
-  cores of its own, over the half hour, and the macro build adds one more top-level build and
-  its runs. The bn_npt
+  mutants, 574 formal, 16 coverage and elab). In a later run on two cores the formal step took
+  1,816 CPU-seconds, so CI needs about 4,700 CPU-seconds, 39 minutes on two cores of its own,
+  over the half hour, and the macro build adds one more top-level build and its runs. The bn_npt
   mutant builds now come from the cache of `make test` (151 CPU-seconds of priming in that
   run), and the top-level mutant builds compile each C++ file alone and leave out the data-flow
   optimization, which renamed temporaries in the model header for m01, so that every file was
