@@ -266,7 +266,7 @@ always_comb begin
   p_entry_meta = '0;
   for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
     if (GW'(index) < p_in_array) begin
-      p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetch_q) + PH_IDX_W'(index)];
+      p_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetch_q) + PH_IDX_W'(index)];
       p_entry_meta = p_entry[HDR_W+:META_W];
       if (p_entry_meta.route == ROUTE_FWD || p_entry_meta.route == ROUTE_INT) begin
         p_real_queued = p_real_queued + 6'd1;
@@ -439,7 +439,7 @@ always_comb begin
     if (dut.u_np_clr.install_q) begin
       `BN_FV_INV(dut.u_np_clr.install_idx_q == n_seen_q[3][NP_IDX_W-1:0]);
       `BN_FV_INV(dut.np_order_rdata ==
-              dut.u_np_order_array.g_slice[0].mem[n_seen_q[3][NP_IDX_W-1:0]]);
+              dut.u_np_order_array.g_flops.g_slice[0].mem[n_seen_q[3][NP_IDX_W-1:0]]);
     end
 
     `BN_FV_INV(dut.u_rd_np.fetched_q == NP_CW'(n_fetch_q));
@@ -482,7 +482,7 @@ always_comb begin
       logic [NP_IDX_W-1:0] slot;
       logic [ORDER_W-1:0] word;
       slot = NP_IDX_W'(n_retired_q) + NP_IDX_W'(index);
-      word = dut.u_np_order_array.g_slice[0].mem[slot];
+      word = dut.u_np_order_array.g_flops.g_slice[0].mem[slot];
       if (GW'(index) < n_seen_q[3] - n_retired_q) begin
         `BN_FV_INV(dut.u_np_clr.cleared_q[slot] != dut.u_np_clr.waiting_q[slot]);
         if (dut.u_np_clr.waiting_q[slot]) begin
@@ -523,7 +523,7 @@ always_comb begin
   c_beats_left = 0;
   for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
     if (GW'(index) < c_we_q - c_fetch_q) begin
-      entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
+      entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
       c_beats_left = c_beats_left + 7'(entry[HDR_W+META_W+:BEAT_CNT_W]);
     end
   end
@@ -591,7 +591,7 @@ always_comb begin
     `BN_FV_INV(dut.u_rd_cpl.in_tlp_q == (dut.u_rd_cpl.beat_num_q != '0));
     for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
       logic [CPL_ENTRY_W-1:0] entry;
-      entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
+      entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
       if (GW'(index) < c_we_q - c_fetch_q) begin
         `BN_FV_INV(entry[HDR_W+META_W+:BEAT_CNT_W] <= BEAT_CNT_W'(MAX_BEATS));
       end

@@ -1209,7 +1209,7 @@ module bn_ord_fv
       end
       for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
         if (SERIAL_W'(index) < p_queued) begin
-          p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+          p_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
           p_entry_meta = p_entry[HDR_W+:$bits(bn_meta_t)];
           if (p_entry[P_ENTRY_W-1-:BEAT_CNT_W] !=
               p_beats_q[SLOT_W'(p_fetched_q) + SLOT_W'(index)]) begin
@@ -1280,7 +1280,7 @@ module bn_ord_fv
         wait_meta = '0;
         for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
           if (!found && SERIAL_W'(index) < p_headers_q - p_fetched_q) begin
-            wait_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+            wait_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
             wait_meta = wait_entry[HDR_W+:$bits(bn_meta_t)];
             if (wait_meta.route == ROUTE_FWD || wait_meta.route == ROUTE_INT) begin
               found = 1'b1;
@@ -1598,7 +1598,7 @@ module bn_ord_fv
             np_serial = np_retired + SERIAL_W'(index);
             np_slot_idx = NP_IDX_W'(np_serial);
             if (SERIAL_W'(index) < np_written_q - np_retired) begin
-              np_entry = dut.u_np_hdr_array.g_slice[0].mem[np_slot_idx];
+              np_entry = dut.u_np_hdr_array.g_flops.g_slice[0].mem[np_slot_idx];
               np_entry_meta = np_entry[HDR_W+:$bits(bn_meta_t)];
               assert (np_entry_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_serial);
               assert (np_entry_meta.route == ROUTE_FWD || np_entry_meta.route == ROUTE_INT);
@@ -1620,7 +1620,7 @@ module bn_ord_fv
           for (int index = 0; index < int'(NP_DEPTH); index++) begin
             np_serial = np_req_q + SERIAL_W'(index);
             if (SERIAL_W'(index) < np_written_q - np_req_q) begin
-              np_word = dut.u_np_order_array.g_slice[0].mem[NP_IDX_W'(np_serial)];
+              np_word = dut.u_np_order_array.g_flops.g_slice[0].mem[NP_IDX_W'(np_serial)];
               assert (np_word_ok(np_word, np_serial));
               if (np_serial - np_pub < SERIAL_W'(8)) begin
                 assert (np_age_q[GHOST_W'(np_serial)] == 3'd0);
@@ -1887,7 +1887,7 @@ module bn_ord_fv
             cpl_serial = cpl_retired + SERIAL_W'(index);
             cpl_slot_idx = CH_IDX_W'(cpl_serial);
             if (SERIAL_W'(index) < cpl_written_q - cpl_retired) begin
-              cpl_entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot_idx];
+              cpl_entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot_idx];
               cpl_entry_meta = cpl_entry[HDR_W+:$bits(bn_meta_t)];
               assert (cpl_entry_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_serial);
             end
@@ -1908,7 +1908,7 @@ module bn_ord_fv
           for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
             cpl_serial = cpl_req_count_q + SERIAL_W'(index);
             if (SERIAL_W'(index) < cpl_pub - cpl_req_count_q) begin
-              cpl_word = dut.u_cpl_order_array.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
+              cpl_word = dut.u_cpl_order_array.g_flops.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
               assert (cpl_word_ok(cpl_word, cpl_serial));
               if (cpl_serial - cpl_pub_seen_q[0] < SERIAL_W'(8)) begin
                 assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd1);
