@@ -436,16 +436,18 @@ module bn_ord_fv
   localparam int unsigned GHOST_DEPTH = 4;
   localparam int unsigned GHOST_W = $clog2(GHOST_DEPTH);
 
+  // The non-posted and completion ghosts share their code, one lane each
+  localparam int unsigned NP_LANE = 0;
+  localparam int unsigned CPL_LANE = 1;
+
   logic [SERIAL_W-1:0] p_gone_q;
   logic [1:0] last_p_met_q;
-  logic [GHOST_DEPTH-1:0][SERIAL_W-1:0] np_need_q;
-  logic [GHOST_DEPTH-1:0] np_met_q;
-  logic [GHOST_DEPTH-1:0][SERIAL_W-1:0] cpl_need_q;
-  logic [GHOST_DEPTH-1:0] cpl_met_q;
-  logic [SERIAL_W-1:0] np_need;
-  logic np_met;
-  logic [SERIAL_W-1:0] cpl_need;
-  logic cpl_met;
+  logic [1:0] lane_write;
+  logic [1:0][SERIAL_W-1:0] lane_written;
+  logic [1:0][SERIAL_W-1:0] lane_need;
+  logic [1:0] lane_met;
+  logic [1:0][GHOST_DEPTH-1:0][SERIAL_W-1:0] need_q;
+  logic [1:0][GHOST_DEPTH-1:0] met_q;
 
   // Distance from b up to a, in serial space
   function automatic logic [SERIAL_W-1:0] span(input logic [SERIAL_W-1:0] a,
@@ -463,20 +465,27 @@ module bn_ord_fv
     return !ahead[SERIAL_W-1];
   endfunction
 
+  // An entry's ordering need is met, or it lies ahead of the gone count
+  function automatic logic ghost_met(input int lane, input logic [SERIAL_W-1:0] serial);
+    return met_q[lane][GHOST_W'(serial)] || met(need_q[lane][GHOST_W'(serial)], p_gone_q);
+  endfunction
+
+  // Take the need of each entry as it is written
   always_comb begin
-    np_need = any_ido ? last_p_of_q[any_req] : p_written_q;
-    np_met = (any_ido && last_p_met_q[any_req]) || met(np_need, p_gone_q);
-    cpl_need = cpl_ido_q ? last_p_of_q[cpl_req_q] : p_written_q;
-    cpl_met = cpl_ro_q || (cpl_ido_q && last_p_met_q[cpl_req_q]) || met(cpl_need, p_gone_q);
+    lane_write = {cpl_done, np_real};
+    lane_written = {cpl_written_q, np_written_q};
+    lane_need[NP_LANE] = any_ido ? last_p_of_q[any_req] : p_written_q;
+    lane_met[NP_LANE] = (any_ido && last_p_met_q[any_req]) || met(lane_need[NP_LANE], p_gone_q);
+    lane_need[CPL_LANE] = cpl_ido_q ? last_p_of_q[cpl_req_q] : p_written_q;
+    lane_met[CPL_LANE] = cpl_ro_q || (cpl_ido_q && last_p_met_q[cpl_req_q]) ||
+        met(lane_need[CPL_LANE], p_gone_q);
   end
 
   always_ff @(posedge wr_clk) begin
     if (wr_rst) begin
       last_p_met_q <= '1;
-      np_need_q <= '0;
-      np_met_q <= '1;
-      cpl_need_q <= '0;
-      cpl_met_q <= '1;
+      need_q <= '0;
+      met_q <= '1;
     end else begin
       for (int req = 0; req < 2; req++) begin
         if (p_real && any_req == 1'(req)) begin
@@ -485,18 +494,14 @@ module bn_ord_fv
           last_p_met_q[req] <= 1'b1;
         end
       end
-      for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
-        if (np_real && np_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
-          np_need_q[slot] <= np_need;
-          np_met_q[slot]  <= np_met;
-        end else if (met(np_need_q[slot], p_gone_q)) begin
-          np_met_q[slot] <= 1'b1;
-        end
-        if (cpl_done && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
-          cpl_need_q[slot] <= cpl_need;
-          cpl_met_q[slot]  <= cpl_met;
-        end else if (met(cpl_need_q[slot], p_gone_q)) begin
-          cpl_met_q[slot] <= 1'b1;
+      for (int lane = 0; lane < 2; lane++) begin
+        for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
+          if (lane_write[lane] && lane_written[lane][GHOST_W-1:0] == GHOST_W'(slot)) begin
+            need_q[lane][slot] <= lane_need[lane];
+            met_q[lane][slot]  <= lane_met[lane];
+          end else if (met(need_q[lane][slot], p_gone_q)) begin
+            met_q[lane][slot] <= 1'b1;
+          end
         end
       end
     end
@@ -623,27 +628,25 @@ module bn_ord_fv
     end
   end
 
-  // An NP leaves once, in order, and only after the P it must follow were sent
-  logic [GHOST_W-1:0] np_slot;
-  logic [GHOST_W-1:0] cpl_slot;
+  // An NP or Cpl leaves once, in order, and only after the P it must follow
+  // were sent. A Cpl with RO set need not wait.
+  logic [1:0] lane_take;
+  logic [1:0][SERIAL_W-1:0] lane_out_count;
+  logic [1:0][SERIAL_W-1:0] lane_out_serial;
 
-  assign np_slot  = np_out_count_q[GHOST_W-1:0];
-  assign cpl_slot = cpl_out_count_q[GHOST_W-1:0];
+  assign lane_take = {cpl_out_take, np_out_take};
+  assign lane_out_count = {cpl_out_count_q, np_out_count_q};
+  assign lane_out_serial = {
+    cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W], np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W]
+  };
 
   always_ff @(posedge rd_clk) begin
-    if (check && CHECKS[2] && np_out_take && !rd_contain) begin
-      assert (np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_out_count_q);
-      assert (np_out_count_q != np_written_q);
-      assert (np_met_q[np_slot] || met(np_need_q[np_slot], p_gone_q));
-    end
-  end
-
-  // A Cpl leaves once, in order, and waits for earlier P unless RO allows
-  always_ff @(posedge rd_clk) begin
-    if (check && CHECKS[3] && cpl_out_take && !rd_contain) begin
-      assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_out_count_q);
-      assert (cpl_out_count_q != cpl_written_q);
-      assert (cpl_met_q[cpl_slot] || met(cpl_need_q[cpl_slot], p_gone_q));
+    for (int lane = 0; lane < 2; lane++) begin
+      if (check && CHECKS[2+lane] && lane_take[lane] && !rd_contain) begin
+        assert (lane_out_serial[lane] == lane_out_count[lane]);
+        assert (lane_out_count[lane] != lane_written[lane]);
+        assert (ghost_met(lane, lane_out_count[lane]));
+      end
     end
   end
 
@@ -1393,139 +1396,311 @@ module bn_ord_fv
       end
     end
 
-    if (CHECKS[2]) begin : g_np
-      localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
-      localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1;
-      localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t);
-      localparam logic [1:0] NP_EMPTY = 2'd0;
-      localparam logic [1:0] NP_ALLOC = 2'd2;
+    // Non-posted and completion crossings, one lane each. The views below
+    // bring each lane's counts and arrays to common names and widths.
+    localparam int unsigned LANE_DEPTH = (NP_DEPTH > CPL_HDR_DEPTH) ? NP_DEPTH : CPL_HDR_DEPTH;
+    localparam int unsigned VIEW_W = 8;
+    localparam logic [1:0] NP_EMPTY = 2'd0;
+    localparam logic [1:0] NP_ALLOC = 2'd2;
 
-      function automatic logic [NP_CW-1:0] gray_np(input logic [NP_CW-1:0] value);
-        return value ^ (value >> 1);
-      endfunction
+    logic [1:0][SERIAL_W-1:0] lane_pub;
+    logic [1:0][SERIAL_W-1:0] lane_words;
+    logic [1:0] lane_order_re;
+    logic [1:0] lane_hdr_re;
+    logic [1:0] lane_install;
+    logic [1:0] lane_head;
+    logic [1:0][VIEW_W-1:0] pub_count;
+    logic [1:0][VIEW_W-1:0] pub_pending;
+    logic [1:0][VIEW_W-1:0] pub_gray;
+    logic [1:0][1:0][VIEW_W-1:0] pub_stage;
+    logic [1:0][VIEW_W-1:0] rel_count;
+    logic [1:0][VIEW_W-1:0] rel_pending;
+    logic [1:0][VIEW_W-1:0] rel_gray;
+    logic [1:0][1:0][VIEW_W-1:0] rel_stage;
+    logic [1:0][VIEW_W-1:0] clr_requested;
+    logic [1:0][VIEW_W-1:0] clr_request_idx;
+    logic [1:0][VIEW_W-1:0] clr_arrived;
+    logic [1:0][VIEW_W-1:0] clr_install_idx;
+    logic [1:0][LANE_DEPTH-1:0] clr_cleared;
+    logic [1:0][LANE_DEPTH-1:0] clr_waiting;
+    logic [1:0][LANE_DEPTH-1:0][SERIAL_W-1:0] clr_snap;
+    logic [1:0][2*SERIAL_W:0] order_rdata;
+    logic [1:0][LANE_DEPTH-1:0][2*SERIAL_W:0] order_mem;
+    logic [1:0][VIEW_W-1:0] rd_fetched;
+    logic [1:0][VIEW_W-1:0] rd_fetch_idx;
+    logic [1:0][VIEW_W-1:0] rd_retired;
+    logic [1:0][VIEW_W-1:0] rd_head_idx;
 
-      logic [SERIAL_W-1:0] np_pub;
-      logic [1:0][SERIAL_W-1:0] np_pub_seen_q;
-      logic [SERIAL_W-1:0] np_req_q;
-      logic [SERIAL_W-1:0] np_arrived;
-      logic [SERIAL_W-1:0] np_fetch_q;
-      logic [SERIAL_W-1:0] np_retired;
-      logic [2:0][SERIAL_W-1:0] np_rel_seen_q;
-      logic np_head;
-      logic [GHOST_DEPTH-1:0][2:0] np_age_q;
-
-      initial begin
-        if (2 ** NP_IDX_W != NP_DEPTH) begin
-          $error("bn_ord_fv: the non-posted induction needs a power-of-two queue");
-        end
-      end
-
-      logic [10:0][SERIAL_W-1:0] np_chain;
-      int np_chain_sum;
-
-      assign np_pub = np_written_q - SERIAL_W'(dut.u_wr.np_publish);
-      assign np_chain = {
-        np_rel_seen_q[2],
-        np_rel_seen_q[1],
-        np_rel_seen_q[0],
-        np_retired,
-        np_fetch_q,
-        np_arrived,
-        np_req_q,
-        np_pub_seen_q[1],
-        np_pub_seen_q[0],
-        np_pub,
-        np_written_q
+    // Gather each lane's view. Order words of non-posted entries are written
+    // with their header, those of completions when they are published.
+    always_comb begin
+      lane_pub = {
+        cpl_written_q - SERIAL_W'(dut.u_wr_cpl.pub_q), np_written_q - SERIAL_W'(dut.u_wr.np_publish)
       };
-      assign np_arrived = np_req_q - SERIAL_W'(dut.u_np_clr.install_q);
-      assign np_head = dut.u_rd_np.state_q != NP_EMPTY;
-      assign np_retired = np_fetch_q - SERIAL_W'(np_head);
+      lane_words = {lane_pub[CPL_LANE], np_written_q};
+      lane_order_re = {dut.cpl_order_re, dut.np_order_re};
+      lane_hdr_re = {dut.cpl_hdr_re, dut.np_hdr_re};
+      lane_install = {dut.u_cpl_clr.install_q, dut.u_np_clr.install_q};
+      lane_head = {dut.u_rd_cpl.head_valid_q, dut.u_rd_np.state_q != NP_EMPTY};
+      pub_count = {VIEW_W'(dut.u_cpl_pub.count_q), VIEW_W'(dut.u_np_pub.count_q)};
+      pub_pending = {VIEW_W'(dut.u_cpl_pub.pending_q), VIEW_W'(dut.u_np_pub.pending_q)};
+      pub_gray = {VIEW_W'(dut.u_cpl_pub.gray_q), VIEW_W'(dut.u_np_pub.gray_q)};
+      rel_count = {VIEW_W'(dut.u_cpl_hdr_rel.count_q), VIEW_W'(dut.u_np_rel.count_q)};
+      rel_pending = {VIEW_W'(dut.u_cpl_hdr_rel.pending_q), VIEW_W'(dut.u_np_rel.pending_q)};
+      rel_gray = {VIEW_W'(dut.u_cpl_hdr_rel.gray_q), VIEW_W'(dut.u_np_rel.gray_q)};
+      for (int stage = 0; stage < 2; stage++) begin
+        pub_stage[NP_LANE][stage] = VIEW_W'(dut.u_np_pub_sync.u_sync.stage_q[stage]);
+        pub_stage[CPL_LANE][stage] = VIEW_W'(dut.u_cpl_pub_sync.u_sync.stage_q[stage]);
+        rel_stage[NP_LANE][stage] = VIEW_W'(dut.u_np_rel_sync.u_sync.stage_q[stage]);
+        rel_stage[CPL_LANE][stage] = VIEW_W'(dut.u_cpl_hdr_rel_sync.u_sync.stage_q[stage]);
+      end
+      clr_requested = {VIEW_W'(dut.u_cpl_clr.requested_q), VIEW_W'(dut.u_np_clr.requested_q)};
+      clr_request_idx = {VIEW_W'(dut.u_cpl_clr.request_idx_q), VIEW_W'(dut.u_np_clr.request_idx_q)};
+      clr_arrived = {VIEW_W'(dut.u_cpl_clr.arrived_q), VIEW_W'(dut.u_np_clr.arrived_q)};
+      clr_install_idx = {VIEW_W'(dut.u_cpl_clr.install_idx_q), VIEW_W'(dut.u_np_clr.install_idx_q)};
+      clr_cleared = {LANE_DEPTH'(dut.u_cpl_clr.cleared_q), LANE_DEPTH'(dut.u_np_clr.cleared_q)};
+      clr_waiting = {LANE_DEPTH'(dut.u_cpl_clr.waiting_q), LANE_DEPTH'(dut.u_np_clr.waiting_q)};
+      order_rdata = {dut.cpl_order_rdata, dut.np_order_rdata};
+      clr_snap = '0;
+      order_mem = '0;
+      for (int slot = 0; slot < int'(NP_DEPTH); slot++) begin
+        clr_snap[NP_LANE][slot] = dut.u_np_clr.snap_q[slot];
+        order_mem[NP_LANE][slot] = dut.u_np_order_array.g_flops.g_slice[0].mem[slot];
+      end
+      for (int slot = 0; slot < int'(CPL_HDR_DEPTH); slot++) begin
+        clr_snap[CPL_LANE][slot] = dut.u_cpl_clr.snap_q[slot];
+        order_mem[CPL_LANE][slot] = dut.u_cpl_order_array.g_flops.g_slice[0].mem[slot];
+      end
+      rd_fetched = {VIEW_W'(dut.u_rd_cpl.fetched_q), VIEW_W'(dut.u_rd_np.fetched_q)};
+      rd_fetch_idx = {VIEW_W'(dut.u_rd_cpl.fetch_idx_q), VIEW_W'(dut.u_rd_np.fetch_idx_q)};
+      rd_retired = {VIEW_W'(dut.u_rd_cpl.retired_q), VIEW_W'(dut.u_rd_np.retired_q)};
+      rd_head_idx = {VIEW_W'(dut.u_rd_cpl.head_idx_q), VIEW_W'(dut.u_rd_np.head_idx_q)};
+    end
 
-      // Ghost counts of the non-posted crossing, and the age of each entry
-      always_ff @(posedge wr_clk) begin
-        if (wr_rst) begin
-          np_pub_seen_q <= '0;
-          np_req_q <= '0;
-          np_fetch_q <= '0;
-          np_rel_seen_q <= '0;
-          np_age_q <= '0;
-        end else begin
-          np_pub_seen_q <= {np_pub_seen_q[0], np_pub};
-          np_req_q <= np_req_q + SERIAL_W'(dut.rd_run && dut.np_order_re);
-          np_fetch_q <= np_fetch_q + SERIAL_W'(dut.rd_run && dut.np_hdr_re);
-          np_rel_seen_q <= {np_rel_seen_q[1:0], np_retired};
+    // Ghost counts of both crossings, and the age of each order word
+    logic [1:0][1:0][SERIAL_W-1:0] pub_seen_q;
+    logic [1:0][SERIAL_W-1:0] req_count_q;
+    logic [1:0][SERIAL_W-1:0] arrived;
+    logic [1:0][SERIAL_W-1:0] fetch_q;
+    logic [1:0][SERIAL_W-1:0] retired;
+    logic [1:0][2:0][SERIAL_W-1:0] rel_seen_q;
+    logic [1:0][GHOST_DEPTH-1:0][2:0] age_q;
+
+    always_comb begin
+      for (int lane = 0; lane < 2; lane++) begin
+        arrived[lane] = req_count_q[lane] - SERIAL_W'(lane_install[lane]);
+        retired[lane] = fetch_q[lane] - SERIAL_W'(lane_head[lane]);
+      end
+    end
+
+    always_ff @(posedge wr_clk) begin
+      if (wr_rst) begin
+        pub_seen_q <= '0;
+        req_count_q <= '0;
+        fetch_q <= '0;
+        rel_seen_q <= '0;
+        age_q <= '0;
+      end else begin
+        for (int lane = 0; lane < 2; lane++) begin
+          pub_seen_q[lane] <= {pub_seen_q[lane][0], lane_pub[lane]};
+          req_count_q[lane] <= req_count_q[lane] + SERIAL_W'(dut.rd_run && lane_order_re[lane]);
+          fetch_q[lane] <= fetch_q[lane] + SERIAL_W'(dut.rd_run && lane_hdr_re[lane]);
+          rel_seen_q[lane] <= {rel_seen_q[lane][1:0], retired[lane]};
           for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
-            if (np_real && np_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
-              np_age_q[slot] <= '0;
-            end else if (np_age_q[slot] != 3'd7) begin
-              np_age_q[slot] <= np_age_q[slot] + 1'b1;
+            if (lane_write[lane] && lane_written[lane][GHOST_W-1:0] == GHOST_W'(slot)) begin
+              age_q[lane][slot] <= '0;
+            end else if (age_q[lane][slot] != 3'd7) begin
+              age_q[lane][slot] <= age_q[lane][slot] + 1'b1;
             end
           end
         end
       end
+    end
 
-      // An entry's ordering need is met, or it lies ahead of the gone count
-      function automatic logic np_ghost_met(input logic [SERIAL_W-1:0] serial);
-        return np_met_q[GHOST_W'(serial)] || met(np_need_q[GHOST_W'(serial)], p_gone_q);
-      endfunction
+    // Order word of a written entry against its ghost need and age
+    function automatic logic word_ok(input int lane, input logic [2*SERIAL_W:0] word,
+                                     input logic [SERIAL_W-1:0] serial);
+      logic wait_bit;
+      logic [SERIAL_W-1:0] anchor;
+      logic [SERIAL_W-1:0] snap;
+      logic [SERIAL_W-1:0] need;
+      logic [2:0] age;
+      logic ok;
+      {wait_bit, anchor, snap} = word;
+      age = age_q[lane][GHOST_W'(serial)];
+      ok = (anchor - p_gone_q <= SERIAL_W'(P_HDR_DEPTH)) || (p_gone_q - anchor <= SERIAL_W'(age));
+      ok = ok && (p_written_q - anchor <= SERIAL_W'(age));
+      need = need_q[lane][GHOST_W'(serial)];
+      ok = ok && (ghost_met(lane, serial) || met(need, anchor));
+      if (wait_bit) begin
+        ok = ok && met(snap, anchor) && (anchor - snap < SERIAL_W'(7));
+        ok = ok && (ghost_met(lane, serial) || (anchor - need >= anchor - snap));
+      end else begin
+        ok = ok && ghost_met(lane, serial);
+      end
+      return ok;
+    endfunction
 
-      // Order word of a written entry against its ghost need and age
-      function automatic logic np_word_ok(input logic [2*SERIAL_W:0] word,
-                                          input logic [SERIAL_W-1:0] serial);
-        logic wait_bit;
-        logic [SERIAL_W-1:0] anchor;
-        logic [SERIAL_W-1:0] snap;
-        logic [SERIAL_W-1:0] need;
-        logic [2:0] age;
-        logic ok;
-        {wait_bit, anchor, snap} = word;
-        age = np_age_q[GHOST_W'(serial)];
-        ok = (anchor - p_gone_q <= SERIAL_W'(P_HDR_DEPTH)) || (p_gone_q - anchor <= SERIAL_W'(age));
-        ok = ok && (p_written_q - anchor <= SERIAL_W'(age));
-        need = np_need_q[GHOST_W'(serial)];
-        ok = ok && (np_ghost_met(serial) || met(need, anchor));
-        if (wait_bit) begin
-          ok = ok && met(snap, anchor) && (anchor - snap < SERIAL_W'(7));
-          ok = ok && (np_ghost_met(serial) || (anchor - need >= anchor - snap));
-        end else begin
-          ok = ok && np_ghost_met(serial);
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      if (CHECKS[2+lane]) begin : g_on
+        localparam int unsigned DEPTH = (lane == NP_LANE) ? NP_DEPTH : CPL_HDR_DEPTH;
+        localparam int unsigned IDX_W = $clog2(DEPTH);
+        localparam int unsigned CW = IDX_W + 1;
+
+        initial begin
+          if (2 ** IDX_W != DEPTH) begin
+            $error("bn_ord_fv: the non-posted and completion induction needs power-of-two queues");
+          end
         end
-        return ok;
-      endfunction
 
+        function automatic logic [CW-1:0] gray_lane(input logic [CW-1:0] value);
+          return value ^ (value >> 1);
+        endfunction
+
+        logic [10:0][SERIAL_W-1:0] chain;
+        int chain_sum;
+        logic [SERIAL_W-1:0] serial;
+        logic [IDX_W-1:0] slot_idx;
+
+        assign chain = {
+          rel_seen_q[lane][2],
+          rel_seen_q[lane][1],
+          rel_seen_q[lane][0],
+          retired[lane],
+          fetch_q[lane],
+          arrived[lane],
+          req_count_q[lane],
+          pub_seen_q[lane][1],
+          pub_seen_q[lane][0],
+          lane_pub[lane],
+          lane_written[lane]
+        };
+
+        always_comb begin
+          chain_sum = 0;
+          serial = '0;
+          slot_idx = '0;
+          if (started && both_ran_q) begin
+            // Chain of counts, each at most a queue behind the next
+            for (int link = 0; link < 10; link++) begin
+              if (link != 3 && link != 5) assert (span(chain[link], chain[link+1]) <= SERIAL_W'(1));
+            end
+            for (int link = 0; link < 10; link++) begin
+              chain_sum += int'(span(chain[link], chain[link+1]));
+            end
+            assert (chain_sum == int'(span(chain[0], chain[10])));
+            assert (lane_written[lane] - rel_seen_q[lane][2] <= SERIAL_W'(DEPTH));
+            assert (lane_written[lane] - lane_pub[lane] <= SERIAL_W'(1));
+            assert (req_count_q[lane] - arrived[lane] <= SERIAL_W'(1));
+            assert (fetch_q[lane] - retired[lane] <= SERIAL_W'(1));
+            assert (lane_written[lane] - lane_out_count[lane] <= SERIAL_W'(DEPTH + 1));
+
+            // Crossing counts
+            assert (CW'(pub_count[lane]) == CW'(lane_pub[lane]));
+            assert (pub_pending[lane] == '0);
+            assert (CW'(pub_gray[lane]) == gray_lane(CW'(pub_count[lane])));
+            assert (CW'(rel_count[lane]) == CW'(retired[lane]));
+            assert (rel_pending[lane] == '0);
+            assert (CW'(rel_gray[lane]) == gray_lane(CW'(rel_count[lane])));
+            for (int stage = 0; stage < 2; stage++) begin
+              assert (CW'(pub_stage[lane][stage]) == gray_lane(CW'(pub_seen_q[lane][stage])));
+              assert (CW'(rel_stage[lane][stage]) == gray_lane(CW'(rel_seen_q[lane][stage])));
+            end
+
+            // Cleared flags
+            assert (CW'(clr_requested[lane]) == CW'(req_count_q[lane]));
+            assert (IDX_W'(clr_request_idx[lane]) == IDX_W'(req_count_q[lane]));
+            assert (CW'(clr_arrived[lane]) == CW'(arrived[lane]));
+            if (lane_install[lane]) begin
+              assert (IDX_W'(clr_install_idx[lane]) == IDX_W'(arrived[lane]));
+              assert (word_ok(lane, order_rdata[lane], arrived[lane]));
+              assert (age_q[lane][GHOST_W'(arrived[lane])] <= 3'd5);
+            end
+
+            // Read half
+            assert (CW'(rd_fetched[lane]) == CW'(fetch_q[lane]));
+            assert (IDX_W'(rd_fetch_idx[lane]) == IDX_W'(fetch_q[lane]));
+            assert (CW'(rd_retired[lane]) == CW'(retired[lane]));
+            if (lane_head[lane]) begin
+              assert (IDX_W'(rd_head_idx[lane]) == IDX_W'(retired[lane]));
+            end
+
+            // Ghost needs of the live entries
+            for (int index = 0; index < int'(DEPTH) + 1; index++) begin
+              serial = lane_out_count[lane] + SERIAL_W'(index);
+              if (SERIAL_W'(index) < lane_written[lane] - lane_out_count[lane] &&
+                  !ghost_met(lane, serial)) begin
+                assert (met(need_q[lane][GHOST_W'(serial)], p_written_q));
+                assert (need_q[lane][GHOST_W'(serial)] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
+              end
+            end
+
+            // Cleared flags of the entries in the arrays, oldest first
+            for (int index = 0; index < int'(DEPTH); index++) begin
+              serial = retired[lane] + SERIAL_W'(index);
+              slot_idx = IDX_W'(serial);
+              if (SERIAL_W'(index) < arrived[lane] - retired[lane]) begin
+                assert (clr_cleared[lane][slot_idx] != clr_waiting[lane][slot_idx]);
+                if (clr_cleared[lane][slot_idx]) begin
+                  assert (ghost_met(lane, serial));
+                end else begin
+                  assert (!met(clr_snap[lane][slot_idx], p_gone_q));
+                  assert (met(clr_snap[lane][slot_idx], p_written_q));
+                  assert (ghost_met(lane, serial) ||
+                          met(need_q[lane][GHOST_W'(serial)], clr_snap[lane][slot_idx]));
+                end
+              end
+            end
+
+            // Order words not yet read, with the age each stage allows
+            for (int index = 0; index < int'(DEPTH); index++) begin
+              serial = req_count_q[lane] + SERIAL_W'(index);
+              if (SERIAL_W'(index) < lane_words[lane] - req_count_q[lane]) begin
+                assert (word_ok(lane, order_mem[lane][IDX_W'(serial)], serial));
+                if (serial - lane_pub[lane] < SERIAL_W'(8)) begin
+                  assert (age_q[lane][GHOST_W'(serial)] == 3'd0);
+                end else if (serial - pub_seen_q[lane][0] < SERIAL_W'(8)) begin
+                  assert (age_q[lane][GHOST_W'(serial)] == 3'd1);
+                end else if (serial - pub_seen_q[lane][1] < SERIAL_W'(8)) begin
+                  assert (age_q[lane][GHOST_W'(serial)] == 3'd2);
+                end else begin
+                  assert (int'(age_q[lane][GHOST_W'(serial)]) + index <= 4);
+                end
+              end
+            end
+          end
+
+          if (started && !both_ran_q) begin
+            assert (lane_written[lane] == '0 && lane_out_count[lane] == '0);
+            assert (pub_seen_q[lane] == '0 && req_count_q[lane] == '0);
+            assert (fetch_q[lane] == '0 && rel_seen_q[lane] == '0);
+            assert (!lane_install[lane] && !lane_head[lane]);
+          end
+        end
+      end
+    end
+
+    if (CHECKS[2]) begin : g_np
+      localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
+      localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1;
+      localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t);
+
+      logic [SERIAL_W-1:0] np_retired;
       logic [NP_ENTRY_W-1:0] np_entry;
       bn_meta_t np_entry_meta;
-      logic [2*SERIAL_W:0] np_word;
       logic [SERIAL_W-1:0] np_serial;
-      logic [NP_IDX_W-1:0] np_slot_idx;
       bn_meta_t np_head_meta;
 
+      assign np_retired = retired[NP_LANE];
       assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
       always_comb begin
-        np_chain_sum = 0;
         np_entry = '0;
         np_entry_meta = '0;
-        np_word = '0;
         np_serial = '0;
-        np_slot_idx = '0;
         if (started && both_ran_q) begin
-          // Chain of counts, each at most a queue behind the next
-          for (int link = 0; link < 10; link++) begin
-            if (link != 3 && link != 5) assert (span(np_chain[link], np_chain[link+1]) <= SERIAL_W'(1));
-          end
-          np_chain_sum = 0;
-          for (int link = 0; link < 10; link++) begin
-            np_chain_sum += int'(span(np_chain[link], np_chain[link+1]));
-          end
-          assert (np_chain_sum == int'(span(np_chain[0], np_chain[10])));
-          assert (np_written_q - np_rel_seen_q[2] <= SERIAL_W'(NP_DEPTH));
-          assert (np_written_q - np_pub <= SERIAL_W'(1));
-          assert (np_req_q - np_arrived <= SERIAL_W'(1));
-          assert (np_fetch_q - np_retired <= SERIAL_W'(1));
-          assert (np_written_q - np_out_count_q <= SERIAL_W'(NP_DEPTH + 1));
           assert (np_admitted_q - np_headers_q <= SERIAL_W'(NP_DEPTH));
-          assert (np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2] <=
+          assert (np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2] <=
                   SERIAL_W'(NP_DEPTH));
           assert (np_retired == np_out_count_q + SERIAL_W'(np_out.valid));
 
@@ -1533,45 +1708,19 @@ module bn_ord_fv
           assert (dut.u_wr.np_open_q == NP_CW'(np_admitted_q - np_headers_q));
           assert (dut.u_wr.np_idx_q == NP_IDX_W'(np_written_q));
           assert (dut.u_wr.np_used_q ==
-                  NP_CW'(np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2]));
-          assert (dut.u_wr.np_rel_q == NP_CW'(np_rel_seen_q[2]));
+                  NP_CW'(np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2]));
+          assert (dut.u_wr.np_rel_q == NP_CW'(rel_seen_q[NP_LANE][2]));
           if (dut.u_wr.quiet_q == '0) begin
             assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
           end else begin
             assert (ing.np_free == '0);
           end
 
-          // Crossing counts
-          assert (dut.u_np_pub.count_q == NP_CW'(np_pub));
-          assert (dut.u_np_pub.pending_q == '0);
-          assert (dut.u_np_pub.gray_q == gray_np(dut.u_np_pub.count_q));
-          assert (dut.u_np_pub_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_pub_seen_q[0])));
-          assert (dut.u_np_pub_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_pub_seen_q[1])));
-          assert (dut.u_np_rel.count_q == NP_CW'(np_retired));
-          assert (dut.u_np_rel.pending_q == '0);
-          assert (dut.u_np_rel.gray_q == gray_np(dut.u_np_rel.count_q));
-          assert (dut.u_np_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
-          assert (dut.u_np_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
-
-          // Cleared flags
-          assert (dut.u_np_clr.requested_q == NP_CW'(np_req_q));
-          assert (dut.u_np_clr.request_idx_q == NP_IDX_W'(np_req_q));
-          assert (dut.u_np_clr.arrived_q == NP_CW'(np_arrived));
-          if (dut.u_np_clr.install_q) begin
-            assert (dut.u_np_clr.install_idx_q == NP_IDX_W'(np_arrived));
-            assert (np_word_ok(dut.np_order_rdata, np_arrived));
-            assert (np_age_q[GHOST_W'(np_arrived)] <= 3'd5);
-          end
-
           // Read half
-          assert (dut.u_rd_np.fetched_q == NP_CW'(np_fetch_q));
-          assert (dut.u_rd_np.fetch_idx_q == NP_IDX_W'(np_fetch_q));
-          assert (dut.u_rd_np.retired_q == NP_CW'(np_retired));
           assert (dut.u_rd_np.state_q != 2'd3);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
           assert (!dut.u_rd_np.refuse_q);
-          if (np_head) begin
-            assert (dut.u_rd_np.head_idx_q == NP_IDX_W'(np_retired));
+          if (lane_head[NP_LANE]) begin
             assert (np_head_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_retired);
             assert (np_head_meta.route == ROUTE_FWD || np_head_meta.route == ROUTE_INT);
           end
@@ -1581,65 +1730,23 @@ module bn_ord_fv
           end
           if (np_out.valid) begin
             assert (np_out.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_out_count_q);
-            assert (np_ghost_met(np_out_count_q));
+            assert (ghost_met(NP_LANE, np_out_count_q));
           end
 
-          // Ghost needs of the live entries
-          for (int index = 0; index < int'(NP_DEPTH) + 1; index++) begin
-            np_serial = np_out_count_q + SERIAL_W'(index);
-            if (SERIAL_W'(index) < np_written_q - np_out_count_q && !np_ghost_met(np_serial)) begin
-              assert (met(np_need_q[GHOST_W'(np_serial)], p_written_q));
-              assert (np_need_q[GHOST_W'(np_serial)] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
-            end
-          end
-
-          // Entries in the arrays, oldest first
+          // Entries in the array, oldest first
           for (int index = 0; index < int'(NP_DEPTH); index++) begin
             np_serial = np_retired + SERIAL_W'(index);
-            np_slot_idx = NP_IDX_W'(np_serial);
             if (SERIAL_W'(index) < np_written_q - np_retired) begin
-              np_entry = dut.u_np_hdr_array.g_flops.g_slice[0].mem[np_slot_idx];
+              np_entry = dut.u_np_hdr_array.g_flops.g_slice[0].mem[NP_IDX_W'(np_serial)];
               np_entry_meta = np_entry[HDR_W+:$bits(bn_meta_t)];
               assert (np_entry_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_serial);
               assert (np_entry_meta.route == ROUTE_FWD || np_entry_meta.route == ROUTE_INT);
-            end
-            if (SERIAL_W'(index) < np_arrived - np_retired) begin
-              assert (dut.u_np_clr.cleared_q[np_slot_idx] != dut.u_np_clr.waiting_q[np_slot_idx]);
-              if (dut.u_np_clr.cleared_q[np_slot_idx]) begin
-                assert (np_ghost_met(np_serial));
-              end else begin
-                assert (!met(dut.u_np_clr.snap_q[np_slot_idx], p_gone_q));
-                assert (met(dut.u_np_clr.snap_q[np_slot_idx], p_written_q));
-                assert (np_ghost_met(np_serial) ||
-                        met(np_need_q[GHOST_W'(np_serial)], dut.u_np_clr.snap_q[np_slot_idx]));
-              end
-            end
-          end
-
-          // Order words not yet read, with the age each stage allows
-          for (int index = 0; index < int'(NP_DEPTH); index++) begin
-            np_serial = np_req_q + SERIAL_W'(index);
-            if (SERIAL_W'(index) < np_written_q - np_req_q) begin
-              np_word = dut.u_np_order_array.g_flops.g_slice[0].mem[NP_IDX_W'(np_serial)];
-              assert (np_word_ok(np_word, np_serial));
-              if (np_serial - np_pub < SERIAL_W'(8)) begin
-                assert (np_age_q[GHOST_W'(np_serial)] == 3'd0);
-              end else if (np_serial - np_pub_seen_q[0] < SERIAL_W'(8)) begin
-                assert (np_age_q[GHOST_W'(np_serial)] == 3'd1);
-              end else if (np_serial - np_pub_seen_q[1] < SERIAL_W'(8)) begin
-                assert (np_age_q[GHOST_W'(np_serial)] == 3'd2);
-              end else begin
-                assert (int'(np_age_q[GHOST_W'(np_serial)]) + index <= 4);
-              end
             end
           end
         end
 
         if (started && !both_ran_q) begin
-          assert (np_admitted_q == '0 && np_headers_q == '0 && np_written_q == '0);
-          assert (np_out_count_q == '0 && !np_out.valid && np_pub_seen_q == '0);
-          assert (np_req_q == '0 && np_fetch_q == '0 && np_rel_seen_q == '0);
-          assert (dut.u_rd_np.state_q == NP_EMPTY && !dut.u_np_clr.install_q);
+          assert (np_admitted_q == '0 && np_headers_q == '0 && !np_out.valid);
           assert (!dut.u_wr.np_publish);
         end
       end
@@ -1650,50 +1757,17 @@ module bn_ord_fv
       localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1;
       localparam int unsigned CPL_ENTRY_W = HDR_W + $bits(bn_meta_t) + BEAT_CNT_W + DW_CNT_W;
 
-      function automatic logic [CH_CW-1:0] gray_cpl(input logic [CH_CW-1:0] value);
-        return value ^ (value >> 1);
-      endfunction
-
-      logic [SERIAL_W-1:0] cpl_pub;
-      logic [1:0][SERIAL_W-1:0] cpl_pub_seen_q;
-      logic [SERIAL_W-1:0] cpl_req_count_q;
-      logic [SERIAL_W-1:0] cpl_arrived;
-      logic [SERIAL_W-1:0] cpl_fetch_q;
       logic [SERIAL_W-1:0] cpl_retired;
-      logic [2:0][SERIAL_W-1:0] cpl_rel_seen_q;
+      logic [SERIAL_W-1:0] cpl_pub;
       logic cpl_loading;
       logic cpl_done_ro_q;
       logic cpl_done_ido_q;
       logic cpl_done_req_q;
-      logic [GHOST_DEPTH-1:0][2:0] cpl_age_q;
       logic [NUM_RIDS-1:0] cpl_match;
       logic [NUM_RIDS-1:0] cpl_done_match;
 
-      initial begin
-        if (2 ** CH_IDX_W != CPL_HDR_DEPTH) begin
-          $error("bn_ord_fv: the completion induction needs a power-of-two queue");
-        end
-      end
-
-      logic [10:0][SERIAL_W-1:0] cpl_chain;
-      int cpl_chain_sum;
-
-      assign cpl_pub = cpl_written_q - SERIAL_W'(dut.u_wr_cpl.pub_q);
-      assign cpl_chain = {
-        cpl_rel_seen_q[2],
-        cpl_rel_seen_q[1],
-        cpl_rel_seen_q[0],
-        cpl_retired,
-        cpl_fetch_q,
-        cpl_arrived,
-        cpl_req_count_q,
-        cpl_pub_seen_q[1],
-        cpl_pub_seen_q[0],
-        cpl_pub,
-        cpl_written_q
-      };
-      assign cpl_arrived = cpl_req_count_q - SERIAL_W'(dut.u_cpl_clr.install_q);
-      assign cpl_retired = cpl_fetch_q - SERIAL_W'(dut.u_rd_cpl.head_valid_q);
+      assign cpl_retired = retired[CPL_LANE];
+      assign cpl_pub = lane_pub[CPL_LANE];
       assign cpl_loading = dut.u_rd_cpl.beat_num_q != '0;
 
       always_comb begin
@@ -1703,96 +1777,31 @@ module bn_ord_fv
         end
       end
 
-      // Ghost counts of the completion crossing, the attributes of the last
-      // completion written, and the age of each order word
+      // Attributes of the last completion written
       always_ff @(posedge wr_clk) begin
         if (wr_rst) begin
-          cpl_pub_seen_q <= '0;
-          cpl_req_count_q <= '0;
-          cpl_fetch_q <= '0;
-          cpl_rel_seen_q <= '0;
           cpl_done_ro_q <= 1'b0;
           cpl_done_ido_q <= 1'b0;
           cpl_done_req_q <= 1'b0;
-          cpl_age_q <= '0;
-        end else begin
-          cpl_pub_seen_q <= {cpl_pub_seen_q[0], cpl_pub};
-          cpl_req_count_q <= cpl_req_count_q + SERIAL_W'(dut.rd_run && dut.cpl_order_re);
-          cpl_fetch_q <= cpl_fetch_q + SERIAL_W'(dut.rd_run && dut.cpl_hdr_re);
-          cpl_rel_seen_q <= {cpl_rel_seen_q[1:0], cpl_retired};
-          if (cpl_done) begin
-            cpl_done_ro_q <= cpl_ro_q;
-            cpl_done_ido_q <= cpl_ido_q;
-            cpl_done_req_q <= cpl_req_q;
-          end
-          for (int slot = 0; slot < int'(GHOST_DEPTH); slot++) begin
-            if (cpl_done && cpl_written_q[GHOST_W-1:0] == GHOST_W'(slot)) begin
-              cpl_age_q[slot] <= '0;
-            end else if (cpl_age_q[slot] != 3'd7) begin
-              cpl_age_q[slot] <= cpl_age_q[slot] + 1'b1;
-            end
-          end
+        end else if (cpl_done) begin
+          cpl_done_ro_q <= cpl_ro_q;
+          cpl_done_ido_q <= cpl_ido_q;
+          cpl_done_req_q <= cpl_req_q;
         end
       end
 
-      function automatic logic cpl_ghost_met(input logic [SERIAL_W-1:0] serial);
-        return cpl_met_q[GHOST_W'(serial)] || met(cpl_need_q[GHOST_W'(serial)], p_gone_q);
-      endfunction
-
-      function automatic logic cpl_word_ok(input logic [2*SERIAL_W:0] word,
-                                           input logic [SERIAL_W-1:0] serial);
-        logic wait_bit;
-        logic [SERIAL_W-1:0] anchor;
-        logic [SERIAL_W-1:0] snap;
-        logic [SERIAL_W-1:0] need;
-        logic [2:0] age;
-        logic ok;
-        {wait_bit, anchor, snap} = word;
-        age = cpl_age_q[GHOST_W'(serial)];
-        ok = (anchor - p_gone_q <= SERIAL_W'(P_HDR_DEPTH)) || (p_gone_q - anchor <= SERIAL_W'(age));
-        ok = ok && (p_written_q - anchor <= SERIAL_W'(age));
-        need = cpl_need_q[GHOST_W'(serial)];
-        ok = ok && (cpl_ghost_met(serial) || met(need, anchor));
-        if (wait_bit) begin
-          ok = ok && met(snap, anchor) && (anchor - snap < SERIAL_W'(7));
-          ok = ok && (cpl_ghost_met(serial) || (anchor - need >= anchor - snap));
-        end else begin
-          ok = ok && cpl_ghost_met(serial);
-        end
-        return ok;
-      endfunction
-
       logic [CPL_ENTRY_W-1:0] cpl_entry;
       bn_meta_t cpl_entry_meta;
-      logic [2*SERIAL_W:0] cpl_word;
       logic [SERIAL_W-1:0] cpl_serial;
-      logic [CH_IDX_W-1:0] cpl_slot_idx;
       bn_meta_t cpl_head_meta;
 
       assign cpl_head_meta = dut.cpl_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
       always_comb begin
-        cpl_chain_sum = 0;
         cpl_entry = '0;
         cpl_entry_meta = '0;
-        cpl_word = '0;
         cpl_serial = '0;
-        cpl_slot_idx = '0;
         if (started && both_ran_q) begin
-          // Chain of counts
-          for (int link = 0; link < 10; link++) begin
-            if (link != 3 && link != 5) assert (span(cpl_chain[link], cpl_chain[link+1]) <= SERIAL_W'(1));
-          end
-          cpl_chain_sum = 0;
-          for (int link = 0; link < 10; link++) begin
-            cpl_chain_sum += int'(span(cpl_chain[link], cpl_chain[link+1]));
-          end
-          assert (cpl_chain_sum == int'(span(cpl_chain[0], cpl_chain[10])));
-          assert (cpl_written_q - cpl_rel_seen_q[2] <= SERIAL_W'(CPL_HDR_DEPTH));
-          assert (cpl_written_q - cpl_pub <= SERIAL_W'(1));
-          assert (cpl_req_count_q - cpl_arrived <= SERIAL_W'(1));
-          assert (cpl_fetch_q - cpl_retired <= SERIAL_W'(1));
-          assert (cpl_written_q - cpl_out_count_q <= SERIAL_W'(CPL_HDR_DEPTH + 1));
           assert (cpl_out_count_q == cpl_retired + SERIAL_W'(cpl_loading) -
                   SERIAL_W'(cpl_out.valid && cpl_out.sop));
 
@@ -1803,68 +1812,40 @@ module bn_ord_fv
           assert (dut.u_wr_cpl.owner_q == (cpl_valid_q && cpl_beat_q != '0 ? 2'd1 : 2'd0));
           assert (!dut.u_wr_cpl.last_regs_q);
           if (cpl_valid_q && cpl_beat_q != '0) begin
-            assert (cpl_written_q - cpl_rel_seen_q[2] < SERIAL_W'(CPL_HDR_DEPTH));
+            assert (cpl_written_q - rel_seen_q[CPL_LANE][2] < SERIAL_W'(CPL_HDR_DEPTH));
             assert (dut.u_wr_cpl.hdr_q == cpl_npt.hdr);
             assert (dut.u_wr_cpl.meta_q.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_written_q);
             assert (dut.u_wr_cpl.match_q == cpl_match);
           end
           assert (dut.u_wr_cpl.hdr_idx_q == CH_IDX_W'(cpl_written_q));
-          assert (dut.u_wr_cpl.hdr_used_q == CH_CW'(cpl_written_q - cpl_rel_seen_q[2]));
-          assert (dut.u_wr_cpl.hdr_rel_q == CH_CW'(cpl_rel_seen_q[2]));
+          assert (dut.u_wr_cpl.hdr_used_q == CH_CW'(cpl_written_q - rel_seen_q[CPL_LANE][2]));
+          assert (dut.u_wr_cpl.hdr_rel_q == CH_CW'(rel_seen_q[CPL_LANE][2]));
           if (dut.u_wr_cpl.room_q) begin
-            assert (cpl_written_q - cpl_rel_seen_q[2] < SERIAL_W'(CPL_HDR_DEPTH));
+            assert (cpl_written_q - rel_seen_q[CPL_LANE][2] < SERIAL_W'(CPL_HDR_DEPTH));
           end
           if (dut.u_wr_cpl.pub_q) begin
             assert (dut.u_wr_cpl.pub_idx_q == CH_IDX_W'(cpl_pub));
             assert (dut.u_wr_cpl.pub_ro_q == cpl_done_ro_q);
             assert (dut.u_wr_cpl.pub_ido_q == cpl_done_ido_q);
             assert (dut.u_wr_cpl.pub_match_q == cpl_done_match);
-            assert (cpl_age_q[GHOST_W'(cpl_pub)] == 3'd0);
-            assert (cpl_word_ok(dut.cpl_order_wdata, cpl_pub));
-          end
-
-          // Crossing counts
-          assert (dut.u_cpl_pub.count_q == CH_CW'(cpl_pub));
-          assert (dut.u_cpl_pub.pending_q == '0);
-          assert (dut.u_cpl_pub.gray_q == gray_cpl(dut.u_cpl_pub.count_q));
-          assert (dut.u_cpl_pub_sync.u_sync.stage_q[0] == gray_cpl(CH_CW'(cpl_pub_seen_q[0])));
-          assert (dut.u_cpl_pub_sync.u_sync.stage_q[1] == gray_cpl(CH_CW'(cpl_pub_seen_q[1])));
-          assert (dut.u_cpl_hdr_rel.count_q == CH_CW'(cpl_retired));
-          assert (dut.u_cpl_hdr_rel.pending_q == '0);
-          assert (dut.u_cpl_hdr_rel.gray_q == gray_cpl(dut.u_cpl_hdr_rel.count_q));
-          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] ==
-                  gray_cpl(CH_CW'(cpl_rel_seen_q[0])));
-          assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] ==
-                  gray_cpl(CH_CW'(cpl_rel_seen_q[1])));
-
-          // Cleared flags
-          assert (dut.u_cpl_clr.requested_q == CH_CW'(cpl_req_count_q));
-          assert (dut.u_cpl_clr.request_idx_q == CH_IDX_W'(cpl_req_count_q));
-          assert (dut.u_cpl_clr.arrived_q == CH_CW'(cpl_arrived));
-          if (dut.u_cpl_clr.install_q) begin
-            assert (dut.u_cpl_clr.install_idx_q == CH_IDX_W'(cpl_arrived));
-            assert (cpl_word_ok(dut.cpl_order_rdata, cpl_arrived));
-            assert (cpl_age_q[GHOST_W'(cpl_arrived)] <= 3'd5);
+            assert (age_q[CPL_LANE][GHOST_W'(cpl_pub)] == 3'd0);
+            assert (word_ok(CPL_LANE, dut.cpl_order_wdata, cpl_pub));
           end
 
           // Read half and output stage
-          assert (dut.u_rd_cpl.fetched_q == CH_CW'(cpl_fetch_q));
-          assert (dut.u_rd_cpl.fetch_idx_q == CH_IDX_W'(cpl_fetch_q));
-          assert (dut.u_rd_cpl.retired_q == CH_CW'(cpl_retired));
           assert (dut.u_rd_cpl.in_tlp_q == cpl_loading);
           if (cpl_loading) begin
             assert (dut.u_rd_cpl.head_valid_q);
             assert (dut.u_rd_cpl.beat_num_q < dut.u_rd_cpl.head_out_beats);
-            assert (cpl_ghost_met(cpl_retired));
+            assert (ghost_met(CPL_LANE, cpl_retired));
           end
           if (dut.u_rd_cpl.head_valid_q) begin
-            assert (dut.u_rd_cpl.head_idx_q == CH_IDX_W'(cpl_retired));
             assert (cpl_head_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_retired);
           end
           if (cpl_out.valid) begin
             assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] ==
                     cpl_out_count_q - SERIAL_W'(!cpl_out.sop));
-            if (cpl_out.sop) assert (cpl_ghost_met(cpl_out_count_q));
+            if (cpl_out.sop) assert (ghost_met(CPL_LANE, cpl_out_count_q));
             if (cpl_loading) begin
               assert (cpl_out.sop == (dut.u_rd_cpl.beat_num_q == BEAT_CNT_W'(1)));
               assert (!cpl_out.eop);
@@ -1873,60 +1854,20 @@ module bn_ord_fv
             end
           end
 
-          // Ghost needs of the live entries
-          for (int index = 0; index < int'(CPL_HDR_DEPTH) + 1; index++) begin
-            cpl_serial = cpl_out_count_q + SERIAL_W'(index);
-            if (SERIAL_W'(index) < cpl_written_q - cpl_out_count_q && !cpl_ghost_met(cpl_serial)) begin
-              assert (met(cpl_need_q[GHOST_W'(cpl_serial)], p_written_q));
-              assert (cpl_need_q[GHOST_W'(cpl_serial)] - p_gone_q <= SERIAL_W'(P_HDR_DEPTH));
-            end
-          end
-
-          // Entries in the arrays, oldest first
+          // Entries in the array, oldest first
           for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
             cpl_serial = cpl_retired + SERIAL_W'(index);
-            cpl_slot_idx = CH_IDX_W'(cpl_serial);
             if (SERIAL_W'(index) < cpl_written_q - cpl_retired) begin
-              cpl_entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot_idx];
+              cpl_entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
               cpl_entry_meta = cpl_entry[HDR_W+:$bits(bn_meta_t)];
               assert (cpl_entry_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_serial);
-            end
-            if (SERIAL_W'(index) < cpl_arrived - cpl_retired) begin
-              assert (dut.u_cpl_clr.cleared_q[cpl_slot_idx] != dut.u_cpl_clr.waiting_q[cpl_slot_idx]);
-              if (dut.u_cpl_clr.cleared_q[cpl_slot_idx]) begin
-                assert (cpl_ghost_met(cpl_serial));
-              end else begin
-                assert (!met(dut.u_cpl_clr.snap_q[cpl_slot_idx], p_gone_q));
-                assert (met(dut.u_cpl_clr.snap_q[cpl_slot_idx], p_written_q));
-                assert (cpl_ghost_met(cpl_serial) ||
-                        met(cpl_need_q[GHOST_W'(cpl_serial)], dut.u_cpl_clr.snap_q[cpl_slot_idx]));
-              end
-            end
-          end
-
-          // Order words not yet read, with the age each stage allows
-          for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
-            cpl_serial = cpl_req_count_q + SERIAL_W'(index);
-            if (SERIAL_W'(index) < cpl_pub - cpl_req_count_q) begin
-              cpl_word = dut.u_cpl_order_array.g_flops.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
-              assert (cpl_word_ok(cpl_word, cpl_serial));
-              if (cpl_serial - cpl_pub_seen_q[0] < SERIAL_W'(8)) begin
-                assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd1);
-              end else if (cpl_serial - cpl_pub_seen_q[1] < SERIAL_W'(8)) begin
-                assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd2);
-              end else begin
-                assert (int'(cpl_age_q[GHOST_W'(cpl_serial)]) + index <= 4);
-              end
             end
           end
         end
 
         if (started && !both_ran_q) begin
-          assert (cpl_written_q == '0 && cpl_out_count_q == '0 && !cpl_out.valid);
-          assert (!cpl_valid_q && cpl_beat_q == '0 && cpl_pub_seen_q == '0);
-          assert (cpl_req_count_q == '0 && cpl_fetch_q == '0 && cpl_rel_seen_q == '0);
-          assert (!dut.u_rd_cpl.head_valid_q && !cpl_loading && !dut.u_rd_cpl.in_tlp_q);
-          assert (!dut.u_cpl_clr.install_q && !dut.u_wr_cpl.pub_q);
+          assert (!cpl_out.valid && !cpl_valid_q && cpl_beat_q == '0);
+          assert (!cpl_loading && !dut.u_rd_cpl.in_tlp_q && !dut.u_wr_cpl.pub_q);
           assert (dut.u_wr_cpl.owner_q == 2'd0 && dut.u_wr_cpl.hdr_idx_q == '0);
           assert (dut.u_wr_cpl.hdr_used_q == '0 && dut.u_wr_cpl.hdr_rel_q == '0);
         end
