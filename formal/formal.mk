@@ -13,8 +13,11 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:queues bn_ord_drain:long \
                bn_npt_drain:refuse bn_npt_drain:cover
-# Deep two-clock runs, outside CI because each takes hours of one core
-FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover
+# Runs outside CI, because each takes from minutes to hours of one core: the drain
+# bound of each bn_ord lane from the cycle the link goes down, the check that those
+# start states include long drains, and the deep two-clock runs
+FORMAL_DEEP_RUNS := bn_ord_drain:bound_cpl bn_ord_drain:short bn_ord_drain:bound_pn \
+                    bn_ord:deep_two bn_ord:deep_cover
 FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
