@@ -17,7 +17,7 @@ all outputs go under ``build/``.
 ============== ================================================================ ==========================
 Target         What it runs                                                     Passes when
 ============== ================================================================ ==========================
-test-top       Top-level tests, four parameter builds                           Every unlisted test passes
+test-top       Top-level tests, five parameter builds                           Every unlisted test passes
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
@@ -38,12 +38,13 @@ random test). Each simulation runs one or more tests in turn on a
 fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
-The top-level tests run in four builds. The default build has the default
+The top-level tests run in five builds. The default build has the default
 parameters, small has 8 tags, 4 segments and 8 requester-ID entries, large has
 128, 64 and 64, and these three set CPL_TIMEOUT_RESET to 64 so that the read
 quarantine after reset lasts about 512 cycles. The plain build keeps every
 parameter at its default and checks the reset value of CPL_TIMEOUT. The
-throughput, translation and read tests run with the two clocks 0.5% apart.
+macro build runs the macro models (see Macro build). The throughput,
+translation and read tests run with the two clocks 0.5% apart.
 
 =================== ================================================================================
 Test                Checks
@@ -62,6 +63,7 @@ poison              Poisoned writes under both policies, poisoned register write
 cfg_b2b             Table, limit and enable writes followed at once by traffic that uses them
 reads               Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
 read_perf           512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
+tx_stall            512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
 tags_busy           Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
 rid_rewrite         Requester-ID table rewrite with IDO completions behind queued writes
 l1_reads            No L1 permit while a read of the side's hosts is outstanding
@@ -109,6 +111,59 @@ and refusal_window tests, so its a_drain_bound assertion checks the local
 containment bound at those depths. It runs with ``make DV_CONFIGS=min
 test-top``, outside CI. A test listed in ``dv/tests/known_issues.txt`` still
 runs and prints its result, but its failure does not fail the target.
+
+Macro build
+-----------
+
+The macro build has the default sizes and CPL_TIMEOUT_RESET 64, and it sets
+the SYNTHESIS define, so it runs the RTL that synthesis reads. The posted
+and completion data arrays are then fakeregfile_64x64 macros (8 per array),
+the completion buffer is fakeram7 macros and the clock gates are ICG cells,
+each through its model in ``dv/gl``. The build runs tx_stall, posted, reads,
+ro_cpl, perf, read_perf, power, power_mixed and two random seeds, 113 and
+114, of 40,000 cycles each, the second with the clocks 0.5% apart. tx_stall,
+posted, reads, perf and the random runs drop the transmit readies at random,
+also in the middle of a TLP, so a beat waits in the read register of a data
+array while the read enable is low.
+
+In the last ``make test-top`` every test of the macro build passed, and perf,
+read_perf, power and power_mixed gave the same figures as in the default
+build (99.95% posted throughput both ways, 22.2 and 20.5 cycles posted
+latency, 90.6% of the read completion rate, worst enable duty 8.6% in power
+and 12.2% in power_mixed). tx_stall saw 465 and 355 posted beats and 450 and
+485 completion beats stalled inside a TLP at sides A and B. The build took
+190 CPU-seconds without a primed ccache, and its nine simulations 33.
+
+bn_ord_data_chk, which every build carries, checks each data array against a
+shadow copy of its writes:
+
+=================== ================================================================================
+Assertion           Checks
+=================== ================================================================================
+a_read_written      A read is of a word written since its last read
+a_read_clocked      Every read enable meets an edge of the array's gated read clock
+a_read_after_take   A read happens only when the output stage holds no data beat or its beat leaves
+a_use_after_read    A data beat in the output stage comes from a read
+a_use_read_data     The read data under a data beat equal the word as written before its read
+=================== ================================================================================
+
+Its cover point c_held_inside_tlp counts the cycles in which a data beat other
+than the first of its TLP waits with its ready low. In the macro build it was
+hit 2,983 times in tx_stall, 278 in posted and 26 in reads.
+
+Four deliberate faults of the macro branch were applied one at a time to
+copies of the tree, never to the product, and each copy's macro build ran
+posted with reads or tx_stall. Every fault failed every test that it ran, on
+bn_ord_data_chk and the scoreboard:
+
+============================================ ============================================================
+Fault                                        Result
+============================================ ============================================================
+Model drives unknown data while re is low    posted and reads failed, a_use_read_data on the P and Cpl arrays, a_p_hold and a_cpl_hold
+Read enable of every macro tied high         posted and reads failed, a_use_read_data on both arrays, a_p_hold and a_cpl_hold
+Read data lanes rotated by one macro         posted and tx_stall failed, a_use_read_data on both arrays only
+Write and read clocks swapped                posted and tx_stall failed, a_use_read_data on both arrays, a_p_hold and a_cpl_hold
+============================================ ============================================================
 
 Random test
 -----------
@@ -199,9 +254,14 @@ Refusal window test
 -------------------
 
 When a link goes down, the reads queued toward it are refused by bn_npt,
-whose refusal queue holds NP_DEPTH entries. That depth rests on the other side
-seeing the link down before the non-posted slots released by the refusals
-return to it. refusal_window tests that window. Side B's NP ready is held low,
+whose refusal queue holds NP_DEPTH entries. A refused read keeps its
+non-posted slot until its UR completion has left bn_npt, so the queue has room
+for every refusal whatever the timing of the crossings. The a_refuse_fits
+assertion of bn_npt checks that the queue never overflows, and the refusal
+slot assertions of bn_top_chk check in every top-level run that bn_ord holds
+exactly one slot per queued refusal. refusal_window tests the
+window in which the slots and the link state cross to the requester side.
+Side B's NP ready is held low,
 so the NP queue toward B fills and further reads wait at side A. Side A's
 completion ready is low, so no UR completion can leave toward A. B's NP ready
 then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
@@ -222,7 +282,11 @@ bn_npt unit tests
 ``make test-npt`` builds ``dv/unit/npt/tb_npt.sv`` with 8, 64 and 128 tags
 and with a 128-bit data bus at 8 tags, and runs every test of
 ``dv/unit/npt/npt_tests.svh`` in each build. The bound bn_npt assertions are on
-throughout, and so is the bn_npt property checker of ``dv/chk``. It counts
+throughout, and so is the bn_npt property checker of ``dv/chk``. The testbench
+holds a non-posted slot for each refusal that bn_npt takes and frees it when
+bn_npt reports the refusal sent on, as bn_ord does, offers a refused read only
+while a slot is free, and checks every cycle that bn_npt's refusal queue holds
+as many entries as there are held slots. The property checker counts
 timer ticks only while a tag waits for its completions or is quarantined, and
 bounds the flush, delivery and release steps in between in cycles.
 
@@ -246,6 +310,7 @@ random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
 chaos                Random reads, completions, link drops, requester departures and resets
 refuse_during_flush  A full non-posted queue of reads refused during a link-down flush with the output stalled, and every owed completion delivered within the delivery bound
+refuse_slots         Refusals fill every slot with the output stalled before and through a link down, each taken at once, each slot freed as its completion leaves, and held slots returned silently when the requester leaves
 ==================== ===========================================================================
 
 Formal proofs
@@ -292,7 +357,7 @@ bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets 
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
-bn_npt_drain refuse         prove  abc pdr          none     Under containment every refused read is taken in the cycle it is offered
+bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
 bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============== ====== ================ ======== ======================================================================
 
@@ -494,9 +559,11 @@ Completions carry one beat. Under containment every read that bn_ord offers
 is refused, at most NP_DEPTH in all and with any gaps between them. The
 delivery count is the number of cycles in which bn_npt's output is ready and
 bn_npt still holds an owed completion, with its bound of 52 at this size.
-The refuse run proves that the refusal queue takes every refused read at
-once, because it holds NP_DEPTH entries, so local containment never waits
-on the requester side. The cover run reaches 24 counted cycles. The
+In the refuse run, reads are refused at any time, as with bus mastering off,
+and the harness holds a non-posted slot for each refusal until bn_npt reports
+it sent on, as bn_ord does. The run proves that every refused read is taken
+in the cycle it is offered and that the refusal queue never overflows, so
+local containment never waits on the requester side. The cover run reaches 24 counted cycles. The
 delivery bound itself is checked in simulation only, by a_delivery_bound
 of bn_npt and the down_drain test, which also times bn_ord's completion
 queue and the transmit port toward the requester. The method used for
@@ -634,34 +701,98 @@ Synthesis checks
 placement. On the top it first checks the constraints: every port must have a
 minimum and a maximum delay, no endpoint may be unconstrained, and every path
 between ``clk_a`` and ``clk_b`` must end at a crossing register under its
-maximum delay. The run fails otherwise and names each path. On the reduced top
-of ``GL_TOP_PARAMS`` it found 720 crossing endpoints each way, all under their
-exceptions, once the reset catches of the held-reset handshakes that synthesis
-does not merge into the top's own catches were added to the lists.
+maximum delay. The run fails otherwise and names each path.
+
+The posted and completion data arrays of bn_ord are ``fakeregfile_64x64``
+macros under synthesis, one per 64-bit lane. Their write pins are timed to
+the write clock and ``rdata_out`` from the read clock, and the macro's Liberty
+has no arc between the two clocks, so the array crossing is no longer a path
+in the netlist. Only the header and order arrays, which stay in flops, still
+end a crossing at a read register. A query of the reduced netlist showed a
+lane's ``wdata_in``, ``waddr_in`` and ``wen_in`` checked against the write
+clock and its ``rdata_out`` starting a path on the read clock.
+
+===================== ============================ ============================
+Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
+===================== ============================ ============================
+Cells                 384,413                      183,523
+Flops                 62,958                       32,916
+SRAM macros           24                           32
+Register file macros  32                           8
+Worst setup slack     +550.4 ps                    +593.9 ps
+Crossing endpoints    465 each way, all excepted   464 each way, all excepted
+===================== ============================ ============================
+
+The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
+Both sizes were first run before a rewrite of the macro condition in
+bn_rf_2c. The reduced top was run again after it and gave the same netlist
+apart from source line attributes, with the same figures. The full size was
+not run again.
+Before the data arrays became macros, the reduced top had 300,045 cells,
+53,908 flops and 720 crossing endpoints each way. Both runs also list six
+endpoints that only the reset tree reaches (the last two stages of each reset
+synchronizer and one ready flop of each bn_npt ingress), which are left
+untimed before placement on purpose.
 
 Gate-level runs
 ===============
 
-Two checks run outside CI on the synthesized netlist of the reduced top, whose
-sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at a
-``make synth`` run of those sizes, or run ``make synth
+The gate-level checks run outside CI on the synthesized netlist of the reduced
+top, whose sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at
+a ``make synth`` run of those sizes, or run ``make synth
 'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. That synthesis
-takes about 20 minutes and 1.5 GB.
+took 443 CPU-seconds and 0.73 GB, and the full-size one 1,007 CPU-seconds and
+1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
-models and the fakeram7 models from ``dv/gl``. Both resets are held for 16
-cycles from an unknown state and then released, and the 12 control outputs of
-each side are sampled before every rising edge for 400 cycles. The check
-passes when no sample is unknown. The build and run take about 3 minutes and
-3 GB.
+models and the fakeram7 and fakeregfile models from ``dv/gl``. Both resets are
+held for 16 cycles from an unknown state and then released, and the 12 control
+outputs of each side are sampled before every rising edge for 400 cycles. The
+check passes when no sample is unknown. The build and run take about 3
+minutes and 3 GB.
 
 ``make gl-test`` writes plain cell models from the Liberty functions and
 flattens the netlist onto them with Yosys. The clock gates and memory macros
 stay as instances. The netlist takes the testbench's sizes, queue depths
 included, as parameters at the values it was synthesized with. It then runs
-one top-level test (GL_RUN, posted by default) in Verilator against the same
-reference model as the RTL runs. The build takes 12 to 20 minutes and 4 GB,
-most of it in flattening and Verilator.
+GL_RUN in Verilator against the same reference model as the RTL runs. The
+default run is the posted test, whose transmit channels are ready in 70% of
+cycles, the reads test, whose channels are ready in 80% of cycles and whose
+completions are split at 64 bytes, and tx_stall, whose posted and completion
+channels are ready in 25% of cycles. A counter bound into each side of
+the testbench counts the cycles in which a started posted or completion TLP
+waits for ready, and the run fails unless both counts are above zero. The
+gate-level build takes about 25 minutes and 4 GB, most of it in flattening and
+Verilator.
+
+``make gl-rtl`` runs the same tests on the RTL at the netlist's sizes. The
+testbench passes no completion buffer size to bn_top, so ``dv/gl`` sets it
+for this build alone. Both runs print every cycle in which a side presents a
+transmit valid, with the valids, readies and end flag, and ``make
+gl-compare`` fails unless the two lists are equal.
+
+===================== ============================== ==============================
+Figure                ``make gl-test`` (netlist)     ``make gl-rtl`` (RTL)
+===================== ============================== ==============================
+posted                passed, 216 TLPs matched       passed, 216 TLPs matched
+reads                 passed, 585 TLPs matched       passed, 585 TLPs matched
+tx_stall              passed, 144 TLPs matched       passed, 144 TLPs matched
+Scoreboard errors     0                              0
+Check failures        0                              0
+Protocol violations   0                              0
+Posted stalls         5,099 cycles                   5,099 cycles
+Completion stalls     4,751 cycles                   4,751 cycles
+Simulation wall time  59 s                           19 s
+===================== ============================== ==============================
+
+``make gl-compare`` found the 19,133 cycles with a transmit valid equal in the
+two runs. An RTL run left at the default 32 KB buffer differed from the
+netlist in the reads test, where it forwarded a read about 185 cycles earlier
+than the 8 KB netlist, which waited for buffer space.
+
+``make gl-xcheck`` passed on the same netlist with 0 unknown samples in 400
+cycles. Neither check has been run on a routed netlist or on the full-size
+netlist.
 
 A register array that is reset in a loop can be mapped by synthesis to a
 memory whose reset is one of its write ports. Each flop then takes its reset
@@ -671,11 +802,11 @@ silicon. The tag ages of bn_npt_tags failed the X check this way (the next
 state of some age bits reduced to ``age & ~age`` under reset), so they are now
 a packed register of their own with reset ahead of the counter. A Yosys
 equivalence run (equiv_induct, not kept in the repository) showed the new
-bn_npt_tags equal to the old one at 4 and 8 tags. The present reduced netlist
-still has 1,902 flops in such arrays (the other tag fields, the drain queues
-of bn_npt and queues of bn_ord). They pass the check, but a later netlist can
-bring the same failure back on one of them, so run the X check after every
-change that reaches synthesis.
+bn_npt_tags equal to the old one at 4 and 8 tags. An earlier reduced netlist
+had 1,902 flops in such arrays (the other tag fields, the drain queues of
+bn_npt and queues of bn_ord), which have not been counted again. They pass
+the check, but a later netlist can bring the same failure back on one of them,
+so run the X check after every change that reaches synthesis.
 
 Mutants
 =======
