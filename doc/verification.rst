@@ -21,7 +21,7 @@ test-top       Top-level tests, five parameter builds                           
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
-formal-deep    Deep two-clock runs of bn_ord, outside CI                        Every run ends in PASS
+formal-deep    Drain bound and deep two-clock runs of bn_ord, outside CI        Every run ends in PASS
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -357,6 +357,9 @@ bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets 
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Expected to pass, listed as a known issue, either clock free to stop, resets at any time: the safety properties (fails, see below)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_ord_drain bound_cpl      bmc    abc bmc3         67       Outside CI, not run to the end: from every state that meets the invariants at the cycle the link goes down, the completion lane is empty within its share of the local bound
+bn_ord_drain bound_pn       bmc    abc bmc3         67       Outside CI, not run to the end: the same for the posted and non-posted lane
+bn_ord_drain short          bmc    abc bmc3         40       Outside CI, expected to fail: from the same start states, the queues still busy 36 cycles after the link goes down
 bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
 bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============== ====== ================ ======== ======================================================================
@@ -407,8 +410,9 @@ a forwarded read started without its cleared flag fails the invariant that a
 read waiting for its tag is cleared, and a completion's first beat loaded
 without its cleared flag fails the invariant that a completion starting at the
 output has its need met. At length 1 a fault shows up this way rather than as
-a trace from reset. The proof took 140 CPU seconds on the present RTL, and 152
-and 159 CPU seconds in two runs before the handshake's peer reset
+a trace from reset. The proof took 101 CPU seconds with one piece of harness
+code serving the non-posted and the completion queue, 140 before that, and
+152 and 159 CPU seconds in two runs before the handshake's peer reset
 synchronizers were added. It replaces a posted order proof of induction length
 6 and a bounded run of all these properties to depth 36, which took 133 and 45
 CPU seconds on the same machine. With yices in place of bitwuzla, the same
@@ -439,8 +443,9 @@ write pointer wrapped at step 27, every header read pointer wrapped at step
 first three covers alone found both data queues full at step 48. The data
 pointer, crossing count and sequence number covers were not reached by step
 47, where that run was stopped. A two-clock step is half a clock period, so
-150 steps allow about 75 cycles, which is not yet shown to be enough, and
-neither deep run has been run to its end.
+150 steps allow about 75 cycles, which is not yet shown to be enough.
+Neither deep run has been run to its end, so with two clocks nothing beyond
+the 52 steps of two_clock is checked.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
@@ -483,9 +488,10 @@ Link-down drain bounds
 ----------------------
 
 Neither drain bound is fully proved yet. For the local containment bound of
-bn_ord the invariants it rests on are proved, and so is the completion
-lane's part of it, but the bounded run of the posted and non-posted lane
-did not finish. The delivery bound of bn_npt is checked in simulation only.
+bn_ord the invariants it rests on are proved, and the completion lane's run
+checks its share of the bound up to cycle 64 but has not decided cycle 65.
+The posted and non-posted lane's run has no verdict, and the delivery bound
+of bn_npt is checked in simulation only.
 
 The bn_ord_drain harness runs one clock with the smallest queues the
 specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
@@ -512,28 +518,49 @@ owed, and the busy synchronizer clear) is kept for good once no new TLP may
 enter, that rd_queued is low in it, and how the posted and non-posted lane
 and the completion lane make up rd_queued and the empty state.
 
-The bound is to follow from bounded runs that start at the cycle the link
-goes down, from any state that meets the invariants, and check that each
-lane is empty from cycle 62 on. Together with the queues run they would
-cover every cycle after the link goes down. No bounded run from reset can
-reach the bound at any size where it applies. The bound_cpl task of
-``bn_ord_drain.sby`` (abc bmc3, depth 66) passes: from every such state the
-completion lane's write-half busy bit is clear from cycle 59, its read half
-is idle from cycle 62, and the lane is empty from cycle 65. It took 1,028
-CPU-seconds (21 minutes on a loaded machine), so it is not part of ``make
-formal``. The bound_pn task, the same for the posted and non-posted lane,
-ran 50 minutes on step 59 without a verdict, and the bound task (both lanes
-at once) ran 28 minutes on step 62 without one. A measure of the work left
-in each lane that falls in every cycle of containment, proved by induction
-with the invariants, would replace these runs. The short task starts from
-the same states and finds the queues still busy 36 cycles after the link
-goes down, so the assumed start states do not contradict each other and
-include long drains. It takes about
-260 CPU-seconds and is not part of ``make formal`` either. The long run
-starts from reset and must find the queues still busy 36 cycles after the
-link went down, which shows a drain of at least 37 cycles. Its
-counterexample lands on step 55 of 58, so a later start-up would turn it
-into an error of the run.
+The bound follows from bounded runs that start at the cycle the link goes
+down, from any state that meets the invariants, and check that each lane is
+empty by its share of the bound. Every reachable state meets the
+invariants, so these runs cover every cycle at which the link can go down,
+and once both lanes are empty the queues run keeps them empty. No bounded
+run from reset can reach the bound at any size where it applies. The runs
+belong to ``make formal-deep``, because each takes from minutes to hours of
+one core. From every such state, bound_cpl must find the completion lane's
+write-half busy bit clear from cycle 59, its read half idle from cycle 62
+and the lane empty from cycle 65, and bound_pn the same for the posted and
+non-posted lane. The short run starts from the same states and must find
+the queues still busy 36 cycles after the link goes down, which shows that
+the assumed start states do not contradict each other and include long
+drains. The long run starts from reset and must find the queues still busy
+36 cycles after the link went down, which shows a drain of at least 37
+cycles. Its counterexample lands on step 55 of 58, so a later start-up would
+turn it into an error of the run.
+
+Note that an assertion inside a clocked block is checked one solver step
+after the cycle whose values it reads, so each bound run needs a depth of
+67 to check cycle 65. At the former depth of 66 the empty lane at cycle 65
+was not checked.
+
+The last runs, on the RTL before the non-posted slot release of the
+refusal path was added, with each run started alone through
+``formal/run.sh`` on a machine loaded to about 26 on 8 cores:
+
+=========== =================================== ========== ==========================================================
+Task        Result                              Wall (s)   Note
+=========== =================================== ========== ==========================================================
+bound_cpl   Stopped after 5,400 s               5,400      No counterexample in frames 0 to 65, so the busy bits are checked up to cycle 64, the empty lane at cycle 65 undecided
+bound_pn    Stopped by hand                     4,976      About 28 CPU-minutes, frame 60 (the busy bit at cycle 59) undecided
+short       Passed, counterexample as expected  509        The queues still busy at cycle 36
+=========== =================================== ========== ==========================================================
+
+Two other ways to the posted and non-posted lane were tried and are not
+kept. Bounded runs in stages, with the write half quiet by cycle 24 and the
+read half empty by cycle 50, fail in the middle stage from start states in
+which every write and read is still queued at cycle 24. No trace reaches
+such a state, but the milestones do not rule it out. A measure of the work
+left in the lane that falls in every cycle of containment was not written,
+because the publish, crossing and release steps overlap in time, and a sum
+of the work of every step exceeds the bound.
 
 The form of the bound is expected to carry over from the smallest size to
 the default size. The default size at 512 bits adds 4 posted header slots,

@@ -1703,6 +1703,10 @@ module bn_ord_fv
       logic [SERIAL_W-1:0] np_serial;
       bn_meta_t np_head_meta;
 
+      function automatic logic [NP_CW-1:0] gray_np(input logic [NP_CW-1:0] value);
+        return value ^ (value >> 1);
+      endfunction
+
       assign np_retired = retired[NP_LANE];
       assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
@@ -1722,10 +1726,20 @@ module bn_ord_fv
           assert (dut.u_wr.np_used_q ==
                   NP_CW'(np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2]));
           assert (dut.u_wr.np_rel_q == NP_CW'(rel_seen_q[NP_LANE][2]));
+          assert (dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
           if (dut.u_wr.quiet_q == '0) begin
             assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
           end else begin
             assert (ing.np_free == '0);
+          end
+
+          // Slot release crossing, which runs with the retired count while no slot is held
+          assert (dut.u_np_slot_rel.count_q == NP_CW'(np_retired));
+          assert (dut.u_np_slot_rel.pending_q == '0);
+          assert (dut.u_np_slot_rel.gray_q == gray_np(dut.u_np_slot_rel.count_q));
+          for (int stage = 0; stage < 2; stage++) begin
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[stage] ==
+                    gray_np(NP_CW'(rel_seen_q[NP_LANE][stage])));
           end
 
           // Read half

@@ -83,7 +83,7 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
-| `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord, hours of one core each (outside CI) |
+| `make formal-deep` | Drain bound runs of bn_ord's lanes and deep two-clock bounded and cover runs, minutes to hours of one core each (outside CI) |
 | `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
@@ -218,15 +218,18 @@ not passed on every unit and one known issue can act on stale state.
   queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,045), so the
   crossings and the top-level ports are timed only after synthesis.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
-  invariants are proved at the smallest queues, and so is the completion lane's share of the
-  bound in a run of about 17 CPU-minutes outside CI. The posted and non-posted lane's run gave
-  no verdict in 50 minutes, and bn_npt's delivery bound is checked in simulation only
-  (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl order, loss and
-  duplication are bounded at 52 steps, where no data pointer, crossing count or the posted
-  sequence number wraps. The deep two-clock runs of `make formal-deep` (150 steps, 512-bit
-  bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
-  header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
-  at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
+  invariants are proved at the smallest queues. The completion lane's run (bound_cpl of
+  `make formal-deep`) checks its share of the bound up to cycle 64 after the link goes down,
+  but was stopped after 5,400 s before deciding the empty lane at cycle 65, and the posted and
+  non-posted lane's run (bound_pn) gave no verdict on its first checked cycle in 83 minutes. Both ran on the RTL
+  before the non-posted slot release of the refusal path. bn_npt's delivery bound is checked
+  in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and
+  Cpl order, loss and duplication are bounded at 52 steps, where no data pointer, crossing
+  count or the posted sequence number wraps, and the deep two-clock runs of `make formal-deep`
+  (150 steps, 512-bit bus) have not been run to their end. The bn_ord proofs use 2 non-posted
+  and 2 completion header slots, below the parameter table's minimum. The two-clock handshake
+  runs are bounded at 48 steps, which reach the bound after the start reset only at clock
+  ratios up to about 1.2.
 - Formal time limit: a formal run has 1,800 s of wall clock. With the former 900 s, on two
   cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
   stopped_clock reached the limit in one CI run, and passed when run again with
