@@ -410,10 +410,11 @@ a forwarded read started without its cleared flag fails the invariant that a
 read waiting for its tag is cleared, and a completion's first beat loaded
 without its cleared flag fails the invariant that a completion starting at the
 output has its need met. At length 1 a fault shows up this way rather than as
-a trace from reset. The proof took 101 CPU seconds with one piece of harness
-code serving the non-posted and the completion queue, 140 before that, and
-152 and 159 CPU seconds in two runs before the handshake's peer reset
-synchronizers were added. It replaces a posted order proof of induction length
+a trace from reset. The proof took 153 CPU seconds on the present RTL. On the
+RTL before the non-posted slot release it took 101 CPU seconds with one piece
+of harness code serving the non-posted and the completion queue and 140 with
+a copy for each, and 152 and 159 CPU seconds in two runs before the
+handshake's peer reset synchronizers were added. It replaces a posted order proof of induction length
 6 and a bounded run of all these properties to depth 36, which took 133 and 45
 CPU seconds on the same machine. With yices in place of bitwuzla, the same
 proof gave no result within 10 minutes of wall-clock time on the same shared
