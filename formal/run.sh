@@ -42,7 +42,7 @@ fi
 line="$verdict $file $task: $mode $reach, $engine, sby ${status:-none}, $secs s"
 
 # Give the last frame a stopped abc bmc3 run cleared, so its depth is known
-frame=$(grep -o 'engine_0: *[0-9]* +' "$log" | tail -1 | grep -o '[0-9][0-9]*')
+frame=$(sed -n 's/.*engine_0: *\([0-9][0-9]*\) + .*/\1/p' "$log" | tail -1)
 if [ "$verdict" = TIMEOUT ] && [ -n "$frame" ]; then
   line="$line, no counterexample up to frame $frame"
 fi
