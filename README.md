@@ -221,9 +221,9 @@ not passed on every unit and one known issue can act on stale state.
   invariants are proved at the smallest queues. The completion lane's run (bound_cpl of
   `make formal-deep`) checks its share of the bound up to cycle 64 after the link goes down,
   but was stopped after 5,400 s before deciding the empty lane at cycle 65, and the posted and
-  non-posted lane's run (bound_pn) gave no verdict on its first checked cycle in 83 minutes. Both ran on the RTL
-  before the non-posted slot release of the refusal path. bn_npt's delivery bound is checked
-  in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and
+  non-posted lane's run (bound_pn) gave no verdict on its first checked cycle in 83 minutes.
+  Both ran on the RTL before the non-posted slot release of the refusal path. bn_npt's
+  delivery bound is checked in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and
   Cpl order, loss and duplication are bounded at 52 steps, where no data pointer, crossing
   count or the posted sequence number wraps, and the deep two-clock runs of `make formal-deep`
   (150 steps, 512-bit bus) have not been run to their end. The bn_ord proofs use 2 non-posted
