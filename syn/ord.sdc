@@ -106,10 +106,14 @@ set crossing_rd [bn_crossing_cells {
 # The halves run on the clocks of two controllers with no fixed phase. Every path between
 # them ends at the first stage of a bn_sync (a Gray-coded count or a level), at the set
 # chain of the bn_rst_catch that catches the other half's reset and the first stage after
-# it, or at the read register of a dual-clock array. These paths are held to one period of data path delay,
-# without clock latency, as at the top level. A Gray count then changes at its receiver one
-# bit at a time, and array data have settled before the published count that releases
-# their read has passed the receiver's two synchronizer stages.
+# it, or at the read register of a dual-clock flop array. These paths are held to one period
+# of data path delay, without clock latency, as at the top level. A Gray count then changes
+# at its receiver one bit at a time, and array data have settled before the published count
+# that releases their read has passed the receiver's two synchronizer stages.
+# The P and Cpl data arrays are fakeregfile_64x64 macros, whose write pins are timed on the
+# write half's gated clocks and whose read pins on the read half's. The macro has no timing
+# arc from its write clock to its read data, so the crossing inside it is not a timing path
+# and rests on the same rule: no word is read before the count that publishes it has crossed.
 set_max_delay -ignore_clock_latency -from $rd_clocks -to $crossing_wr $clk_period
 set_max_delay -ignore_clock_latency -from $wr_clocks -to $crossing_rd $clk_period
 
