@@ -52,8 +52,8 @@ export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # Place the data array macros of bn_ord by hand
-# The macro placer spread them along the die edges, so each macro clock net crossed the die
-# with one buffer per eight macros. Its clock reached the macros with 343 ps of skew, and the
+# The macro placer spread them along the die edges, where one clock buffer drove four to nine
+# macros across the die. The read clock then reached the macros with 343 ps of skew, and the
 # hold buffers that repair added near the macros could not be legally placed.
 BN_MACRO_PLACEMENT_bn_ord = $(BN_ROOT)/syn/ord_macros.tcl
 ifneq ($(BN_MACRO_PLACEMENT_$(DESIGN_NAME)),)
