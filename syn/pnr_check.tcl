@@ -119,6 +119,52 @@ foreach corner {WC BC} {
   }
 }
 
+# Check the crossings of a unit with two halves
+# Every path from one half's clocks to the other's must end under the max delay of the
+# constraints, and no hold check may cross between them.
+set wr_clocks [get_clocks -quiet {wr_clk*}]
+set rd_clocks [get_clocks -quiet {rd_clk*}]
+if {[llength $wr_clocks] == 0 || [llength $rd_clocks] == 0} {
+  puts "pnr_check: one clock domain, no crossing to check"
+} else {
+  foreach {direction from to} [list "write to read" $wr_clocks $rd_clocks \
+                                   "read to write" $rd_clocks $wr_clocks] {
+    set ends [find_timing_paths -from $from -to $to -path_delay max \
+      -group_path_count 1000000 -endpoint_path_count 1]
+    set outside 0
+    set worst ""
+    foreach end $ends {
+      if {![$end is_path_delay]} {
+        incr outside
+        if {$outside <= 10} {
+          puts "pnr_check: FAIL $direction crossing at [get_full_name [get_property $end endpoint]] has no max delay"
+        }
+      }
+      set slack [get_property $end slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    set holds [find_timing_paths -from $from -to $to -path_delay min \
+      -group_path_count 1000 -endpoint_path_count 1]
+    if {[llength $ends] == 0} {
+      fail "no $direction crossing found"
+      continue
+    }
+    puts [format "pnr_check: %s, %d crossing endpoints, worst max delay slack %.1f ps, %d outside the max delay, %d hold checks" \
+      $direction [llength $ends] $worst $outside [llength $holds]]
+    if {$outside != 0} {
+      fail "$outside $direction crossings without a max delay"
+    }
+    if {[llength $holds] != 0} {
+      fail "[llength $holds] $direction crossings with a hold check"
+    }
+    if {$worst < 0} {
+      fail "$direction crossing max delay slack negative"
+    }
+  }
+}
+
 # Give the verdict
 if {[llength $failures] == 0} {
   puts "pnr_check: passed"
