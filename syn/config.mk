@@ -35,14 +35,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 # Die sides of the units whose pins need a longer edge than their cells
-# bn_pm has 2,400 pins, bn_rx 4,648 and bn_xlat 2,869, at about 10 pin places per micron.
-# bn_ord has 7,321 pins at DATA_W 512, about 5,800 at 256 and 5,000 at 128.
-BN_DATA_W := $(or $(shell set -- $(VERILOG_TOP_PARAMS); while [ $$# -gt 1 ]; do \
-  [ "$$1" = DATA_W ] && echo $$2; shift 2; done),512)
-BN_ORD_DIE_SIDE_512 = 194.4
-BN_ORD_DIE_SIDE_256 = 155.52
-BN_ORD_DIE_SIDE_128 = 135.0
-BN_DIE_SIDE_bn_ord = $(BN_ORD_DIE_SIDE_$(BN_DATA_W))
+# bn_pm has 2,400 pins, bn_rx 4,648, bn_xlat 2,869 and bn_ord 7,321, at about 10 pin places
+# per micron.
+BN_DIE_SIDE_bn_ord = 194.4
 BN_DIE_SIDE_bn_pm = 75.6
 BN_DIE_SIDE_bn_rx = 120.96
 BN_DIE_SIDE_bn_xlat = 86.4
