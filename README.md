@@ -134,18 +134,26 @@ Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), who
 are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
 theirs from a register on the egress clock, because its holding buffers capture them on
 clk_egr, whose tree a unit laid out alone builds apart from clk's. The flow here routes about
-30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far, so at most
-one detailed route runs at a time beside other work.
+30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far except
+bn_ord, so at most one detailed route runs at a time beside other work. Every figure in the table comes from
+`make pnr SYN_DESIGN=<unit>` (with `TOP_PARAMS` for a reduced size), read by its
+`make pnr-check` where the run finished and from the flow's stage reports where it did not.
+
+bn_ord keeps its P and Cpl data arrays in 16 fakeregfile_64x64 macros. `syn/ord_macros.tcl`
+places them by hand in four columns at the centre of the core, and the die side of 194.4 um is
+set by its 7,321 pins.
+`make pnr-check` also checks bn_ord's crossings: every path from the write clocks to the read
+clocks, or back, must end under the max delay of `syn/ord.sdc`, and none may carry a hold check.
 
 | Unit and size | Cells after synthesis | Result | Worst slack, slow corner (setup, hold) | Worst slack, fast corner (setup, hold) |
 |---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
 | bn_rx, full size | 5,788 | passed: every net routed, 0 DRC violations | +512.7 ps, +37.2 ps | +827.1 ps, +29.2 ps |
-| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed with the present constraints, detailed routing not run | +180.8 ps, +25.7 ps after global routing | not read |
+| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed again (0 overflow), and its detailed route had not finished when this table was written | +180.8 ps, at least +25.7 ps after global routing | at least +180.8 ps, +25.7 ps after global routing |
 | bn_regs, full size | 36,294 | not finished: detailed routing stopped at 20% of its first pass for lack of time | +545.1 ps, +40.7 ps after global routing | not read |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | failed by 0.9 ps: every net routed and 0 DRC violations, but three err outputs miss hold at the fast corner against the 5% hold budget it ran with | +206.5 ps, +95.9 ps | +707.6 ps, −0.9 ps (total −2.2 ps) |
-| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,548 (90,633 at CPL_DATA_BEATS 32) | not run: past what the flow here routes | – | – |
+| bn_ord, full size, 16 macros | 49,340 (8,912 flops) | not finished: clock tree synthesis and global routing passed (53,893 cells, 0 overflow), and detailed routing ran out of memory at 17.6 GB in its first pass | +157.4 ps, at least +16.3 ps after global routing | at least +157.4 ps, +16.3 ps after global routing |
 
 bn_tx failed clock tree synthesis three times before the egress budgets, each time because the
 resizer reached its buffer limit repairing hold: against budgets from the ideal clock edge,
@@ -162,14 +170,26 @@ of hold at the fast corner, which a 20 ps hold margin for bn_pm closed. Every ru
 of its unit as it is now, except bn_npt, whose run predates a declaration reorder in
 bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal.
 
-bn_ord and the whole top cannot be laid out here at any size in the parameter table. The queue
-arrays of bn_ord are flops at about 5.4 cells per stored bit, the posted data queue must hold
-the largest payload plus 8 beats (40 beats at DATA_W 128), and each completion data queue must
-hold a largest TLP, so bn_ord is at least 90,633 cells, of which its two data arrays take about
-55,600. The reduced top of `GL_TOP_PARAMS` synthesizes to 300,045 cells, about 172,000 of them
-outside the two bn_ord. The crossings and top-level ports are therefore timed only after
-synthesis, where `make synth` stops if a port lacks either delay or a path between the two
-clocks ends outside the crossing lists of `syn/constraints.sdc`.
+bn_ord took three attempts at full size. The first, on the die of the default utilization
+(175.7 um), was stopped before pin placement, because that die has about 7,230 pin places for
+its 7,321 pins. In the second, the macro placer spread the macros along the die edges, where one
+clock buffer drove four to nine macros across the die. The read clock reached the macros with up
+to 343 ps of skew, hold missed by up to 266 ps before repair, and clock tree synthesis stopped
+because 19 of the hold buffers added near the macros could not be legally placed. The third, with
+the macros placed by hand, passed clock tree synthesis with 136 hold buffers and then global
+routing. Its detailed route grew to 17.6 GB within the first 40% of its first pass and was
+killed by the kernel for lack of memory. Started again on two threads, it had grown to 7.4 GB
+before 10% of the first pass, about as fast as on four, and a later start on four threads
+reached 16.5 GB soon after 20%. Both were stopped, because a layout can take at most 12 GB on
+this machine beside other work. A smaller bn_ord cannot be laid out alone. Its ports are
+interfaces, which keep their default DATA_W of 512 when bn_ord is the top, so
+`TOP_PARAMS="DATA_W 256"` gave 49,370 cells with the same 7,321 pins and only 8 macros.
+
+The whole top cannot be laid out here at any size in the parameter table. The reduced top of
+`GL_TOP_PARAMS` synthesized to 300,045 cells before the data arrays of bn_ord moved to macros.
+The crossings and top-level ports of the whole block are therefore timed only after synthesis,
+where `make synth` stops if a port lacks either delay or a path between the two clocks ends
+outside the crossing lists of `syn/constraints.sdc`.
 
 ### Cells and flops per unit
 
@@ -204,14 +224,17 @@ not passed on every unit and one known issue can act on stale state.
   A catch used without its synchronizer closes the proof but feeds an asynchronous assertion
   into synchronous logic, so it was not kept. The top-level stopped_reset test, which stops one
   side's clock through a whole reset of the other side under traffic, passes.
-- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing and bn_regs
-  stopped in detailed routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps
-  at three err outputs at the fast corner, against the 5% output hold budget of the constraints
-  it started with. The present constraints owe 1% there, and bn_npt has not been run again with
-  them (see the layout table). bn_ord
-  and the whole top cannot be laid out here at any size in the parameter table, because the
-  queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,045), so the
-  crossings and the top-level ports are timed only after synthesis.
+- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, but its
+  detailed route had not finished when this was written, and bn_regs stopped in detailed
+  routing. bn_npt at a reduced size routed
+  cleanly but missed hold by 0.9 ps at three err outputs at the fast corner, against the 5%
+  output hold budget of the constraints it started with. The present constraints owe 1% there,
+  and bn_npt has not been run again with them. bn_ord at full size passed clock tree synthesis
+  and global routing with +157.4 ps setup and +16.3 ps hold, but its detailed route grew past
+  17.6 GB in its first pass, more than a layout can take on this machine, and a smaller bn_ord
+  cannot be laid out alone because its interface ports keep their default widths. The whole
+  top cannot be laid out here at any size in the parameter table, so its crossings and
+  top-level ports are timed only after synthesis (see the layout table).
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
   invariants are proved at the smallest queues, and so is the completion lane's share of the
   bound in a run of about 17 CPU-minutes outside CI. The posted and non-posted lane's run gave
