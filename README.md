@@ -169,7 +169,10 @@ bn_pm needed three attempts: the first, on the RTL before its outputs were regis
 hold at its gated clock outputs, which now take no output delay, and the second ended 2 ps short
 of hold at the fast corner, which a 20 ps hold margin for bn_pm closed. Every run used the RTL
 of its unit as it is now, except bn_npt, whose run predates a declaration reorder in
-bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal.
+bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal, and
+bn_ord and bn_tx. Their runs predate the refusal slot count, which adds a Gray count from the
+read half to the write half of bn_ord, and the removal of the non-posted data credit from the
+egress interface and of a completion drop flag from bn_tx.
 
 bn_ord took three attempts at full size. The first, on the die of the default utilization
 (175.7 um), was stopped before pin placement, because that die has about 7,230 pin places for
