@@ -136,15 +136,15 @@ are taken from the clock at one of the unit's own registers. The queue inputs of
 theirs from a register on the egress clock, because its holding buffers capture them on
 clk_egr, whose tree a unit laid out alone builds apart from clk's. The flow here routes about
 30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far except
-bn_ord, so at most one detailed route runs at a time beside other work. Every figure in the table comes from
-`make pnr SYN_DESIGN=<unit>` (with `TOP_PARAMS` for a reduced size), read by its
-`make pnr-check` where the run finished and from the flow's stage reports where it did not.
+bn_ord, so at most one detailed route runs at a time beside other work. Every figure in the
+table comes from `make pnr SYN_DESIGN=<unit>` (with `TOP_PARAMS` for a reduced size), read by
+its `make pnr-check` where the run finished and from the flow's stage reports where it did not.
 
 bn_ord keeps its P and Cpl data arrays in 16 fakeregfile_64x64 macros. `syn/ord_macros.tcl`
 places them by hand in four columns at the centre of the core, and the die side of 194.4 um is
-set by its 7,321 pins.
-`make pnr-check` also checks bn_ord's crossings: every path from the write clocks to the read
-clocks, or back, must end under the max delay of `syn/ord.sdc`, and none may carry a hold check.
+set by its 7,321 pins. `make pnr-check` also checks bn_ord's crossings: every path from the
+write clocks to the read clocks, or back, must end under the max delay of `syn/ord.sdc`, and
+none may carry a hold check.
 
 | Unit and size | Cells after synthesis | Result | Worst slack, slow corner (setup, hold) | Worst slack, fast corner (setup, hold) |
 |---|---|---|---|---|
@@ -189,9 +189,8 @@ this machine beside other work. A smaller bn_ord cannot be laid out alone. Its p
 interfaces, which keep their default DATA_W of 512 when bn_ord is the top, so
 `TOP_PARAMS="DATA_W 256"` gave 49,370 cells with the same 7,321 pins and only 8 macros.
 
-The whole top cannot be laid out here at any size in the parameter table. The reduced top of
-`GL_TOP_PARAMS` synthesized to 300,045 cells before the data arrays of bn_ord moved to macros.
-The crossings and top-level ports of the whole block are therefore timed only after synthesis,
+The whole top cannot be laid out here at any size in the parameter table, because the reduced
+top of `GL_TOP_PARAMS` synthesizes to 183,523 cells. The crossings and top-level ports of the whole block are therefore timed only after synthesis,
 where `make synth` stops if a port lacks either delay or a path between the two clocks ends
 outside the crossing lists of `syn/constraints.sdc`.
 
@@ -234,10 +233,9 @@ not passed on every unit and one known issue can act on stale state.
   side's clock through a whole reset of the other side under traffic, passes.
 - Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, but its
   detailed route had not finished when this was written, and bn_regs stopped in detailed
-  routing. bn_npt at a reduced size routed
-  cleanly but missed hold by 0.9 ps at three err outputs at the fast corner, against the 5%
-  output hold budget of the constraints it started with. The present constraints owe 1% there,
-  and bn_npt has not been run again with them. bn_ord at full size passed clock tree synthesis
+  routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps at three err
+  outputs at the fast corner, against the 5% output hold budget of the constraints it started
+  with. The present constraints owe 1% there, and bn_npt has not been run again with them. bn_ord at full size passed clock tree synthesis
   and global routing with +157.4 ps setup and +16.3 ps hold, but its detailed route grew past
   17.6 GB in its first pass, more than a layout can take on this machine, and a smaller bn_ord
   cannot be laid out alone because its interface ports keep their default widths. The whole
