@@ -35,7 +35,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 # Die sides of the units whose pins need a longer edge than their cells
-# bn_pm has 2,400 pins, bn_rx 4,648 and bn_xlat 2,869, at about 10 pin places per micron.
+# bn_pm has 2,400 pins, bn_rx 4,648, bn_xlat 2,869 and bn_ord 7,321, at about 10 pin places
+# per micron.
+BN_DIE_SIDE_bn_ord = 194.4
 BN_DIE_SIDE_bn_pm = 75.6
 BN_DIE_SIDE_bn_rx = 120.96
 BN_DIE_SIDE_bn_xlat = 86.4
@@ -48,6 +50,15 @@ export CORE_UTILIZATION ?= 35
 endif
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Place the data array macros of bn_ord by hand
+# The macro placer spread them along the die edges, where one clock buffer drove four to nine
+# macros across the die. The read clock then reached the macros with 343 ps of skew, and the
+# hold buffers that repair added near the macros could not be legally placed.
+BN_MACRO_PLACEMENT_bn_ord = $(BN_ROOT)/syn/ord_macros.tcl
+ifneq ($(BN_MACRO_PLACEMENT_$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(BN_MACRO_PLACEMENT_$(DESIGN_NAME))
+endif
 
 # Timing repair
 # bn_pm repairs hold with a margin, because its flops drive ports directly and one ended 2 ps
