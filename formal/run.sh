@@ -76,6 +76,12 @@ else
   reach="depth ${depth:-none}"
 fi
 line="$verdict $file $task: $mode $reach, $engine, sby ${status:-none}, $secs s, $cpu CPU-s"
+
+# Give the last frame a stopped abc bmc3 run cleared, so its depth is known
+frame=$(sed -n 's/.*engine_0: *\([0-9][0-9]*\) + .*/\1/p' "$log" | tail -1)
+if [ "$verdict" = TIMEOUT ] && [ -n "$frame" ]; then
+  line="$line, no counterexample up to frame $frame"
+fi
 echo "$line" > "$result"
 echo "formal: $line"
 
