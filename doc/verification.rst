@@ -21,7 +21,7 @@ test-top       Top-level tests, five parameter builds                           
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
-formal-deep    Deep two-clock runs of bn_ord, outside CI                        Every run ends in PASS
+formal-deep    Drain bound and deep two-clock runs of bn_ord, outside CI        Every run ends in PASS
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -349,7 +349,7 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/`` at 4 tags, 4
 segments and a 128-bit data bus unless the row says otherwise, two runs at a
-time, each limited to 1,800 seconds. The bn_ord harness has 4 posted header
+time, each limited to 1,800 CPU-seconds. The bn_ord harness has 4 posted header
 slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
 completion header slots. The last two are below the minimum of the parameter
 table, which the RTL accepts, so the non-posted and completion pointers and
@@ -389,6 +389,9 @@ bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free t
 bn_ord_hold  duration       prove  abc pdr          none     Outside CI, not run to the end: the properties of two_clock, the bound among them, with no depth limit
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
+bn_ord_drain bound_cpl      bmc    abc bmc3         67       Outside CI, not run to the end: from every state that meets the invariants at the cycle the link goes down, the completion lane is empty within its share of the local bound
+bn_ord_drain bound_pn       bmc    abc bmc3         67       Outside CI, not run to the end: the same for the posted and non-posted lane
+bn_ord_drain short          bmc    abc bmc3         40       Outside CI, expected to fail: from the same start states, the queues still busy 36 cycles after the link goes down
 bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
 bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
 ============ ============== ====== ================ ======== ======================================================================
@@ -439,10 +442,13 @@ a forwarded read started without its cleared flag fails the invariant that a
 read waiting for its tag is cleared, and a completion's first beat loaded
 without its cleared flag fails the invariant that a completion starting at the
 output has its need met. At length 1 a fault shows up this way rather than as
-a trace from reset. The proof took 140 CPU seconds before the crossing halves
-took their reset catches from bn_top, and 152 and 159 CPU seconds in two runs
-before the handshake's peer reset synchronizers were added. With the catches
-in the harness it passed in 387 s of wall clock beside other work. It replaces a posted order proof of induction length
+a trace from reset. The proof took 153 CPU seconds on the RTL before the
+crossing halves took their reset catches from bn_top, and with the catches in
+the harness it passed in 387 s of wall clock beside other work. On the RTL
+before the non-posted slot release it took 101 CPU seconds with one piece
+of harness code serving the non-posted and the completion queue and 140 with
+a copy for each, and 152 and 159 CPU seconds in two runs before the
+handshake's peer reset synchronizers were added. It replaces a posted order proof of induction length
 6 and a bounded run of all these properties to depth 36, which took 133 and 45
 CPU seconds on the same machine. With yices in place of bitwuzla, the same
 proof gave no result within 10 minutes of wall-clock time on the same shared
@@ -472,8 +478,9 @@ write pointer wrapped at step 27, every header read pointer wrapped at step
 first three covers alone found both data queues full at step 48. The data
 pointer, crossing count and sequence number covers were not reached by step
 47, where that run was stopped. A two-clock step is half a clock period, so
-150 steps allow about 75 cycles, which is not yet shown to be enough, and
-neither deep run has been run to its end.
+150 steps allow about 75 cycles, which is not yet shown to be enough.
+Neither deep run has been run to its end, so with two clocks nothing beyond
+the 52 steps of two_clock is checked.
 
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
@@ -527,9 +534,10 @@ Link-down drain bounds
 ----------------------
 
 Neither drain bound is fully proved yet. For the local containment bound of
-bn_ord the invariants it rests on are proved, and so is the completion
-lane's part of it, but the bounded run of the posted and non-posted lane
-did not finish. The delivery bound of bn_npt is checked in simulation only.
+bn_ord the invariants it rests on are proved, and the completion lane's run
+checks its share of the bound up to cycle 64 but has not decided cycle 65.
+The posted and non-posted lane's run has no verdict, and the delivery bound
+of bn_npt is checked in simulation only.
 
 The bn_ord_drain harness runs one clock with the smallest queues the
 specification allows at 512 bits (P_HDR_DEPTH 4, P_DATA_BEATS 16, NP_DEPTH 8,
@@ -556,28 +564,49 @@ owed, and the busy synchronizer clear) is kept for good once no new TLP may
 enter, that rd_queued is low in it, and how the posted and non-posted lane
 and the completion lane make up rd_queued and the empty state.
 
-The bound is to follow from bounded runs that start at the cycle the link
-goes down, from any state that meets the invariants, and check that each
-lane is empty from cycle 62 on. Together with the queues run they would
-cover every cycle after the link goes down. No bounded run from reset can
-reach the bound at any size where it applies. The bound_cpl task of
-``bn_ord_drain.sby`` (abc bmc3, depth 66) passes: from every such state the
-completion lane's write-half busy bit is clear from cycle 59, its read half
-is idle from cycle 62, and the lane is empty from cycle 65. It took 1,028
-CPU-seconds (21 minutes on a loaded machine), so it is not part of ``make
-formal``. The bound_pn task, the same for the posted and non-posted lane,
-ran 50 minutes on step 59 without a verdict, and the bound task (both lanes
-at once) ran 28 minutes on step 62 without one. A measure of the work left
-in each lane that falls in every cycle of containment, proved by induction
-with the invariants, would replace these runs. The short task starts from
-the same states and finds the queues still busy 36 cycles after the link
-goes down, so the assumed start states do not contradict each other and
-include long drains. It takes about
-260 CPU-seconds and is not part of ``make formal`` either. The long run
-starts from reset and must find the queues still busy 36 cycles after the
-link went down, which shows a drain of at least 37 cycles. Its
-counterexample lands on step 55 of 58, so a later start-up would turn it
-into an error of the run.
+The bound follows from bounded runs that start at the cycle the link goes
+down, from any state that meets the invariants, and check that each lane is
+empty by its share of the bound. Every reachable state meets the
+invariants, so these runs cover every cycle at which the link can go down,
+and once both lanes are empty the queues run keeps them empty. No bounded
+run from reset can reach the bound at any size where it applies. The runs
+belong to ``make formal-deep``, because each takes from minutes to hours of
+one core. From every such state, bound_cpl must find the completion lane's
+write-half busy bit clear from cycle 59, its read half idle from cycle 62
+and the lane empty from cycle 65, and bound_pn the same for the posted and
+non-posted lane. The short run starts from the same states and must find
+the queues still busy 36 cycles after the link goes down, which shows that
+the assumed start states do not contradict each other and include long
+drains. The long run starts from reset and must find the queues still busy
+36 cycles after the link went down, which shows a drain of at least 37
+cycles. Its counterexample lands on step 55 of 58, so a later start-up would
+turn it into an error of the run.
+
+Note that an assertion inside a clocked block is checked one solver step
+after the cycle whose values it reads, so each bound run needs a depth of
+67 to check cycle 65. At the former depth of 66 the empty lane at cycle 65
+was not checked.
+
+The last runs, on the RTL before the non-posted slot release of the
+refusal path was added, with each run started alone through
+``formal/run.sh`` on a machine loaded to about 26 on 8 cores:
+
+=========== =================================== ========== ==========================================================
+Task        Result                              Wall (s)   Note
+=========== =================================== ========== ==========================================================
+bound_cpl   Stopped after 5,400 s               5,400      No counterexample in frames 0 to 65, so the busy bits are checked up to cycle 64, the empty lane at cycle 65 undecided
+bound_pn    Stopped by hand                     4,976      About 28 CPU-minutes, frame 60 (the busy bit at cycle 59) undecided
+short       Passed, counterexample as expected  509        The queues still busy at cycle 36
+=========== =================================== ========== ==========================================================
+
+Two other ways to the posted and non-posted lane were tried and are not
+kept. Bounded runs in stages, with the write half quiet by cycle 24 and the
+read half empty by cycle 50, fail in the middle stage from start states in
+which every write and read is still queued at cycle 24. No trace reaches
+such a state, but the milestones do not rule it out. A measure of the work
+left in the lane that falls in every cycle of containment was not written,
+because the publish, crossing and release steps overlap in time, and a sum
+of the work of every step exceeds the bound.
 
 The form of the bound is expected to carry over from the smallest size to
 the default size. The default size at 512 bits adds 4 posted header slots,
@@ -869,13 +898,18 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Mutant builds compile their C++ at -O0 without coverage. Before the
-rows, the unmutated tree of every build that a row needs is compiled with the
+up to date. Top-level mutant builds compile their C++ at -O0 without coverage,
+each generated file alone, and without Verilator's data-flow optimization,
+which numbers its temporaries across the whole design, so that a changed line
+would rename them in the model header and every file would be compiled again. Before the rows, the
+unmutated tree of every top-level build that a row needs is compiled with the
 same settings, also where ``make test`` stands in for its runs, so that ccache
-holds its objects. Most mutants leave every generated header as it was and
-change one or two of the C++ groups that Verilator writes, so their builds
-compile only those groups. Every row prints its wall and CPU time. A row
-stopped by the wall-clock limit has no verdict, fails the target and cannot be
+holds its objects. The bn_npt unit builds of the mutants use the flags of
+``make test`` and share its ccache, so they compile only what the mutant
+changes. A top-level mutant then compiles only the C++ files that its line
+changes.
+Every row prints its wall and CPU time. A row stopped by the wall-clock limit
+(MUTANT_LIMIT, one hour) has no verdict, fails the target and cannot be
 waived. ``dv/mutants/waivers.tsv`` holds at most two waivers, each with its
 reason.
 
@@ -945,6 +979,8 @@ dv/mutants/run.sh   Every row but m20 and m21, one at a   The unmutated runs pas
                     time, on the present RTL              m33 by the sweep, m34 by ido_held), m03, m15 and m25
                                                           survived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
+make mutants        All 30 rows in one CI run, on the     The unmutated runs passed in make test. 25 killed, m03,
+                    RTL before the macro mapping          m15 and m25 survived, m20 and m21 waived
 =================== ===================================== ==========================================================
 
 Three rows survive, and neither waiver is free for them:
@@ -976,58 +1012,95 @@ in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
 at 25 to 100%, with and without writes toward the same side) and in the first
 34 to 48 us of random seeds 101 to 103. The copy is not kept.
 
-With three survivors the full table fails, so CI runs ``make mutants-npt``
-through ``make ci-mutants``, and ``CI_MUTANTS=mutants`` switches it to the
-whole table once every row is killed or waived. The full table also needs
-about 2,300 CPU-seconds, which CI's half hour on two cores cannot hold together
-with the other targets.
+CI runs the whole table through ``make ci-mutants`` (CI_MUTANTS in
+``dv/mutants/mutants.mk``), so a surviving row fails CI. ``CI_MUTANTS=mutants-npt``
+runs the bn_npt rows alone.
 
 Continuous integration
 ======================
 
 ``.ci/run`` runs two lanes side by side. The simulation lane runs lint and
-test, then coverage, then the mutant share, and the proof lane runs elab and
-then formal. The simulation lane runs five nice levels down, so that the
-formal runs keep their pace within their wall-clock limit (then 900 s, now 1,800 s). Each lane
-stops at its first failed step, and the run fails if either lane does. Every
+test, then coverage, then the whole mutant table, and the proof lane runs elab
+and then formal. The simulation lane runs five nice levels below the niceness
+that CI starts with, so that the formal runs keep their pace. Each lane stops
+at its first failed step, and the run fails if either lane does. Every
 top-level build prints its wall and CPU time and the CPU time of its
-verilation, every simulation and mutant row prints its own, and ``.ci/run``
-sums wall and CPU time per step.
+verilation, every simulation, formal run and mutant row prints its own, and
+``.ci/run`` sums wall and CPU time per step and per lane and prints the load
+average at the end.
 
-The last run with the whole table, ``CI_MUTANTS=mutants .ci/run`` with an
-empty HOME in a clean clone, was held to two cores of a machine whose other
-six cores ran layouts. Other work shared those two cores as well, with a load
-average of 23 to 35, so the wall times below are stretched and only the CPU
-times carry over to a machine of your own.
+The steps share work where a check allows it:
+
+- Every top-level and bn_npt unit build carries coverage, so ``make coverage``
+  reads the data files of the ``make test`` runs and builds nothing.
+- The bn_npt unit builds of the mutants use the flags of ``make test`` and its
+  ccache, so the unmutated unit builds cost only their verilation.
+- The top-level mutant builds compile each C++ file alone and leave out the
+  data-flow optimization, so a mutant compiles only the files that its line
+  changes.
+- Each mutant builds only the build of its catching run and stops at its first
+  failed check.
+- The formal runs that take longest start first. Each run is limited to
+  FORMAL_TIMEOUT (1,800) CPU-seconds rather than wall clock, so a loaded
+  machine slows a run but does not stop it.
+
+Every check of the steps is kept: the same tests, assertions, proofs with
+their depths and unbounded modes, coverage figures and mutant rows.
+
+The last complete measurement, ``CI_MUTANTS=mutants .ci/run`` in a clean clone
+with an empty HOME before these changes, was held to four cores at nice 10 on a
+machine whose other work kept a load average of 21 to 35. The wall times are
+therefore stretched, and only the CPU times carry over to a machine of your
+own.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  2,636    1,765   369, 66 and 92 passed, 0 failed
-coverage    3        2       Lines 1,078 of 1,101, branches 2,328 of 2,354, 25 of 25 cover points
-mutants     2,774    2,300   22 killed, 6 survived, 2 waived, so the step failed
-elab        356      28      Passed
-formal      3,344    666     17 passed, 1 known issue, 3 stopped at the 900 s limit
-whole run   5,414    4,761   Failed (mutants and formal)
+lint, test  2,826    1,177   369, 66 and 95 passed, 0 failed
+coverage    8        1       Lines 1,126 of 1,147, branches 2,357 of 2,382, 25 of 25 cover points
+mutants     3,588    1,722   25 killed, 3 survived (m03, m15, m25), 2 waived, so the step failed
+elab        499      15      Passed
+formal      6,337    574     15 passed, 1 known issue, 7 stopped at the former 1,800 s wall-clock limit
+whole run   6,836    3,489   Failed (mutants and formal)
 =========== ======== ======= ======================================================================
 
-The three formal runs that reached their limit (bn_ord two_clock, order and
-stopped_clock) got about a tenth of a core under that load, and they were cut
-short, so the formal CPU time above is low. Run again with
-``FORMAL_TIMEOUT=2700`` on the same cores, all three passed, in 2,142, 1,468
-and 1,421 s of wall clock, so the formal verdicts are 20 passed and 1 known
-issue, as before. The last ``make formal`` on an 8-core machine took 984
-CPU-seconds. The top-level builds took 290 (default),
-169 (small), 196 (large) and 77 (plain) CPU-seconds, of which 10 to 18 were
-verilation and the rest C++ compile and link. The 60 top-level simulations
-took 567 CPU-seconds, the longest being the large-build random runs at about
-60 each. In the mutant step, compiling the unmutated trees for the cache took
-418 CPU-seconds (224 of them for the four bn_npt unit builds). A mutant whose
-generated headers stay as they were then took 15 to 60 CPU-seconds, and one
-that changes a header, which recompiles every group, 80 to 250. Without the
-primed cache, the whole table took about 71 CPU-minutes in an earlier run.
+The seven formal runs that reached the wall-clock limit (bn_ord two_clock,
+stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, and
+bn_ord_drain queues) got about a twentieth of a core under that load, so the
+formal CPU time above is low. In a later ``.ci/run`` of the present tree on two
+cores (``taskset -c 6-7``, nice 10, load average 15 to 24), the formal step
+passed under the CPU limit with 22 runs passed and 1 known issue, in 3,521 s
+and 1,816 CPU-seconds: bn_ord two_clock 440 (in 2,149 s of wall clock),
+bn_ord_hold one_clock 322 and single 195, bn_ord_drain queues 151, bn_ord
+stopped_clock 143 and one_clock 119, and 446 for the other 17. With that
+formal step the run above needs about 4,700 CPU-seconds, 39 minutes of two
+cores of its own.
 
-With a complete formal step, CI needs about 5,100 CPU-seconds, which is at
-least 42 minutes on two cores of its own, so it does not meet the half hour.
-The mutant step and the test step are most of it. In the test step, the four
-coverage builds take 732 CPU-seconds and the top-level simulations 567.
+In the test step, the four top-level builds took 491 CPU-seconds (156 default,
+149 large, 120 small, 66 plain) and the 63 top-level simulations 348, of which
+the 12 random seeds took 255. Lint, the register test, the reference check and
+the four bn_npt unit builds and runs took the other 338. In the mutant step,
+compiling the unmutated trees for the cache took 280 CPU-seconds (151 of them
+for the bn_npt unit builds, which now come from the cache of ``make test``). Most
+rows took 9 to 49 CPU-seconds. Six top-level rows took 59 to 148 (m01, m23,
+m32, m26, m05 and m30), and m01, the one examined, compiled every C++ group
+again because it renamed data-flow temporaries in the model header. The waived
+m20 took 177, because it runs all four bn_npt builds to the end.
+
+The present tree has not been measured in a complete CI run. Its bn_npt
+mutant builds find their objects in the cache of ``make test``: the tags8
+build of ``make -f dv/unit/npt/npt.mk`` took 48 CPU-seconds in one tree and 4
+in a copy of it that shared the cache. Without the data-flow optimization m01
+changes no header and four of the 81 C++ files of the small build, where with
+it the row renamed temporaries in the model header. Run alone with
+``dv/mutants/run.sh <id>`` after m02 had filled the cache, m01 took 25
+CPU-seconds and m33 38 with the present flags, against 49 and 53 with the C++
+files compiled in Verilator's two groups. The first build with every file
+compiled alone costs about twice as much (m02 with its full build took 181
+CPU-seconds against 88), so each of the two top-level builds that fill the
+cache costs about 90 CPU-seconds more, which the 23 top-level rows repay if
+they save about 8 CPU-seconds each. The five rows that cost most in the run above have not been
+run with the present flags. The macro build adds a fifth top-level build, its nine runs and a
+fourth lint configuration. CI therefore still needs more than half an hour of
+two cores, and the largest shares left are the five top-level builds at -O1,
+the formal step and the top-level simulations.

@@ -1,8 +1,9 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_DIR := $(abspath $(BUILD))/formal
-# The two-clock run of bn_ord needs about 400 s of one core and took 812 s of wall clock in
-# CI beside other work, so each run gets 1,800 s.
+# Each run gets 1,800 CPU-s, well over the 400 CPU-s of the two-clock run of bn_ord.
+# formal/run.sh counts CPU time, because on a loaded machine that run has taken over
+# 1,800 s of wall clock.
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 FORMAL_KNOWN := dv/tests/known_issues.txt
@@ -13,8 +14,12 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:queues bn_ord_drain:long \
                bn_npt_drain:refuse bn_npt_drain:cover
-# Deep two-clock runs, outside CI because each takes hours of one core
-FORMAL_DEEP_RUNS := bn_ord:deep_two bn_ord:deep_cover bn_ord_hold:duration
+# Runs outside CI, because each takes from minutes to hours of one core: the drain
+# bound of each bn_ord lane from the cycle the link goes down, the check that those
+# start states include long drains, the deep two-clock runs and the handshake bound
+# with two clocks and no depth limit
+FORMAL_DEEP_RUNS := bn_ord_drain:bound_cpl bn_ord_drain:short bn_ord_drain:bound_pn \
+                    bn_ord:deep_two bn_ord:deep_cover bn_ord_hold:duration
 FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
@@ -29,7 +34,7 @@ FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_
 formal:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_RESULTS)
-	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) s each"
+	@echo "formal: $(words $(FORMAL_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_TIMEOUT) CPU-s each"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) formal-results || true
 	@echo "formal: summary"
 	@pass=0; fail=0; known=0; \
@@ -44,16 +49,17 @@ formal:
 	echo "$$pass passed, $$known known issues, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# Start the longest runs first, so that the last of them does not run alone
-FORMAL_FIRST := bn_ord:two_clock bn_ord:stopped_clock bn_ord_hold:single_two bn_ord:order \
-                bn_npt_drain:cover bn_npt_drain:refuse
+# Start the longest runs first, so that the last of them does not run alone. In CPU
+# time these took 440, 322, 195, 151, 143 and 119 s in the last CI run on two cores.
+FORMAL_FIRST := bn_ord:two_clock bn_ord_hold:one_clock bn_ord_hold:single bn_ord_drain:queues \
+                bn_ord:stopped_clock bn_ord:one_clock
 formal-results: $(filter $(foreach r,$(FORMAL_FIRST),$(FORMAL_DIR)/$(subst :,_,$(r)).result),$(FORMAL_RESULTS)) \
                 $(FORMAL_RESULTS)
 
 formal-deep:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DEEP_RESULTS)
-	@echo "formal-deep: $(words $(FORMAL_DEEP_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_DEEP_TIMEOUT) s each"
+	@echo "formal-deep: $(words $(FORMAL_DEEP_RUNS)) runs, $(FORMAL_JOBS) at a time, $(FORMAL_DEEP_TIMEOUT) CPU-s each"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
 	  FORMAL_TIMEOUT=$(FORMAL_DEEP_TIMEOUT) formal-deep-results || true
 	@pass=0; fail=0; \
