@@ -41,8 +41,26 @@ class bn_ctrl_model #(
   int unsigned rx_beat;
   bit rx_presenting;
 
-  // Transmit sink
+  // Transmit ready policy per channel. A percentage of 0 holds ready low, and a nonzero
+  // period raises it for one cycle in every period instead. Under any other policy ready
+  // is low for at most tx_stall_max cycles in a row.
   int unsigned tx_ready_pct[3];
+  int unsigned tx_ready_period[3];
+  int unsigned tx_stall_max;
+  int unsigned tx_phase[3];
+  int unsigned tx_low_run[3];
+  bit tx_free_driven[3];
+
+  // Transmit ready checks
+  logic [2:0] tx_ready_prev;
+  logic [2:0] tx_valid_prev;
+  logic tx_sop_prev;
+  logic [HDR_W-1:0] tx_hdr_prev;
+  int unsigned tx_low_seen[3];
+  int unsigned tx_low_idle[3];
+  int unsigned tx_first_checked;
+
+  // Transmit sink
   mailbox #(bn_tlp) tx_mbx;
   bn_tlp tx_cur;
   bn_class_e tx_cls;
@@ -95,7 +113,21 @@ class bn_ctrl_model #(
     rx_taken = 0;
     rx_passed = 0;
     rx_presenting = 1'b0;
-    foreach (tx_ready_pct[i]) tx_ready_pct[i] = 100;
+    foreach (tx_ready_pct[i]) begin
+      tx_ready_pct[i] = 100;
+      tx_ready_period[i] = 0;
+      tx_phase[i] = 0;
+      tx_low_run[i] = 0;
+      tx_free_driven[i] = 1'b0;
+      tx_low_seen[i] = 0;
+      tx_low_idle[i] = 0;
+    end
+    tx_stall_max = 16;
+    tx_ready_prev = '0;
+    tx_valid_prev = '0;
+    tx_sop_prev = 1'b0;
+    tx_hdr_prev = '0;
+    tx_first_checked = 0;
     tx_in_tlp = 1'b0;
     tx_p_taken = 0;
     tx_stall_cycles = 0;
@@ -336,11 +368,85 @@ class bn_ctrl_model #(
     cred_pending.push_back(entry);
   endfunction
 
+  // Decide one channel's next ready from its policy and the link alone. It never looks at
+  // the bridge's valids, because the bridge presents a first beat only on a channel that
+  // was ready in the cycle before, so a ready that waits for valid never rises.
+  function bit tx_ready_decide(int c, bit gate);
+    bit ready;
+    tx_free_driven[c] = gate && (tx_ready_pct[c] != 0 || tx_ready_period[c] != 0);
+    if (!gate) begin
+      tx_low_run[c] = 0;
+      tx_phase[c]   = 0;
+      return 1'b0;
+    end
+
+    // Draw in every open cycle, so that the random sequence does not depend on the policy
+    ready = $urandom_range(99) < tx_ready_pct[c];
+
+    // Pulse policy
+    if (tx_ready_period[c] != 0) begin
+      ready = tx_phase[c] == 0;
+      tx_phase[c] = (tx_phase[c] + 1) % tx_ready_period[c];
+      return ready;
+    end
+
+    // Held low, or random with a bounded stall
+    if (!tx_free_driven[c]) begin
+      tx_low_run[c] = 0;
+      return 1'b0;
+    end
+    if (tx_low_run[c] >= tx_stall_max) ready = 1'b1;
+    tx_low_run[c] = ready ? 0 : tx_low_run[c] + 1;
+    return ready;
+  endfunction
+
+  // Check the ready rule on both sides of the port
+  function void tx_ready_check(logic [2:0] valids, logic [2:0] readies);
+    bit held;
+
+    // A first beat appears only on a channel that was ready in the cycle before, unless
+    // the same first beat was already presented there
+    if (vif.tx_sop) begin
+      for (int c = 0; c < 3; c++) begin
+        if (!valids[c]) continue;
+        held = tx_valid_prev[c] && tx_sop_prev && tx_hdr_prev == vif.tx_hdr;
+        if (!held) begin
+          tx_first_checked++;
+          if (!tx_ready_prev[c])
+            violation($sformatf(
+                      "first beat presented on channel %0d whose ready was low in the cycle before, header %h",
+                      c,
+                      vif.tx_hdr
+                      ));
+        end
+      end
+    end
+
+    // Under a policy that is not held, ready rises within tx_stall_max cycles, valid or not
+    for (int c = 0; c < 3; c++) begin
+      if (!tx_free_driven[c] || readies[c]) begin
+        tx_low_seen[c] = 0;
+        tx_low_idle[c] = 0;
+        continue;
+      end
+      tx_low_seen[c]++;
+      if (!valids[c]) tx_low_idle[c]++;
+      if (tx_low_seen[c] == tx_stall_max + 1)
+        violation($sformatf(
+                  "transmit ready of channel %0d low for %0d cycles under a free policy, %0d of them without valid",
+                  c,
+                  tx_low_seen[c],
+                  tx_low_idle[c]
+                  ));
+    end
+  endfunction
+
   function void tx_step();
     logic [2:0] valids;
     logic [2:0] readies;
     bn_class_e cls;
     int unsigned count;
+    bit gate;
     valids  = {vif.tx_cpl_valid, vif.tx_np_valid, vif.tx_p_valid};
     readies = {vif.tx_cpl_ready, vif.tx_np_ready, vif.tx_p_ready};
 
@@ -350,6 +456,7 @@ class bn_ctrl_model #(
       tx_in_tlp = 1'b0;
       if (valids != 0) violation("transmit valid during reset");
     end else begin
+      tx_ready_check(valids, readies);
       if ($countones(valids) > 1) violation($sformatf("several transmit valids %b", valids));
       if (valids != 0 && !tx_in_tlp && link != LINK_L0 && cycle > link_changed_cycle + 2)
         violation($sformatf("TLP presented while link state is %0d", link));
@@ -409,10 +516,17 @@ class bn_ctrl_model #(
     end
     drive_credits();
 
+    // Keep this cycle's port for the next one's checks
+    tx_ready_prev = readies;
+    tx_valid_prev = vif.rst ? 3'b000 : valids;
+    tx_sop_prev = vif.tx_sop;
+    tx_hdr_prev = vif.tx_hdr;
+
     // Backpressure, and no transmit while the link leaves L0
-    vif.tx_p_ready   <= link == LINK_L0 && !l1_entering && $urandom_range(99) < tx_ready_pct[0];
-    vif.tx_np_ready  <= link == LINK_L0 && !l1_entering && $urandom_range(99) < tx_ready_pct[1];
-    vif.tx_cpl_ready <= link == LINK_L0 && !l1_entering && $urandom_range(99) < tx_ready_pct[2];
+    gate = link == LINK_L0 && !l1_entering;
+    vif.tx_p_ready   <= tx_ready_decide(0, gate);
+    vif.tx_np_ready  <= tx_ready_decide(1, gate);
+    vif.tx_cpl_ready <= tx_ready_decide(2, gate);
   endfunction
 
   function void set_link(bn_link_e state);

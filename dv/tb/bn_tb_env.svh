@@ -437,6 +437,7 @@ class bn_env #(
   int unsigned base_violations;
   int unsigned base_checks_passed;
   int unsigned base_check_failures;
+  int unsigned base_first[2];
 
   function int unsigned violations();
     return ctrl[0].violations + ctrl[1].violations;
@@ -449,6 +450,7 @@ class bn_env #(
     base_violations = violations();
     base_checks_passed = checks_passed;
     base_check_failures = check_failures;
+    base_first = '{ctrl[0].tx_first_checked, ctrl[1].tx_first_checked};
     $display("[%0t] %s: start", $time, name);
   endfunction
 
@@ -471,6 +473,9 @@ class bn_env #(
           ctrl[s].rx_queue.size(), ctrl[s].vif.rx_p_ready, ctrl[s].vif.rx_np_ready,
           ctrl[s].vif.rx_cpl_ready);
     end
+    $display("%s: %0d first beats at A and %0d at B checked against the ready of the cycle before",
+             test_name, ctrl[0].tx_first_checked - base_first[0],
+             ctrl[1].tx_first_checked - base_first[1]);
     $display("%s: %0d TLPs and reports matched, %0d checks passed, %0d lost to resets", test_name,
              sb.matched - base_matched, checks_passed - base_checks_passed, sb.lost);
     $display("%s: %0d scoreboard errors, %0d check failures, %0d protocol violations", test_name,

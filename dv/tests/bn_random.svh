@@ -592,6 +592,11 @@
       end
       for (int c = 0; c < 3; c++) env.ctrl[s].tx_ready_pct[c] = rnd_pick('{100, 100, 80, 50, 25});
       if ($urandom_range(7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
+
+      // Pulse one channel's ready for single cycles now and then
+      env.ctrl[s].tx_ready_period = '{0, 0, 0};
+      if ($urandom_range(5) == 0)
+        env.ctrl[s].tx_ready_period[$urandom_range(2)] = rnd_pick('{2, 3, 5, 8});
       env.ctrl[s].cred_delay = rnd_pick('{4, 20, 60, 150, 300});
       env.ctrl[s].msix_ready_pct = rnd_pick('{100, 60, 20});
       env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_pick('{100, 100, 60, 10});
@@ -604,6 +609,7 @@
   // Readies high and credits flowing, so that a reset handshake ends within its bound
   function void rnd_calm(int s);
     env.ctrl[s].tx_ready_pct = '{100, 100, 100};
+    env.ctrl[s].tx_ready_period = '{0, 0, 0};
     env.ctrl[s].cred_delay = 20;
     env.ctrl[s].msix_ready_pct = 100;
     env.ctrl[s].err_ready_pct = 100;
