@@ -42,6 +42,13 @@ DV_PARAMS_plain :=
 DV_PARAMS_min := -GP_HDR_DEPTH=4 -GP_DATA_BEATS=16 -GNP_DEPTH=8 -GCPL_HDR_DEPTH=6 \
   -GCPL_DATA_BEATS=12 $(DV_FAST_TIMEOUT)
 
+# Reads refused as the far link goes down, from each side, with the clocks 0.5% apart and
+# with either clock 25% slower than the other
+DV_RUNS_REFUSAL := refusal:64:refusal_window+refusal_window_ba \
+  refusal_slow_a:65:refusal_window+refusal_window_ba refusal_slow_b:66:refusal_window+refusal_window_ba
+DV_ARGS_refusal_slow_a := +A_PERIOD_NS=2.778 +B_PERIOD_NS=2.222
+DV_ARGS_refusal_slow_b := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.778
+
 # Simulations of each build as name:seed:tests, tests joined by +
 DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:power \
   regs:24:regs reset_mid:18:reset_mid credits:27:credits \
@@ -59,7 +66,7 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   np_discard:55:np_discard cpl_flush_short:56:cpl_flush_short \
   credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
   cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
-  stopped_reset:63:stopped_reset refusal:64:refusal_window
+  stopped_reset:63:stopped_reset $(DV_RUNS_REFUSAL)
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset
@@ -68,6 +75,11 @@ DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
   link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:64:refusal_window
+
+# The npdeep build runs them at NP_DEPTH 32, four times the smallest depth, because the
+# parameter table sets no largest. make DV_CONFIGS=npdeep test-top runs it, outside CI.
+DV_PARAMS_npdeep := -GNP_DEPTH=32 $(DV_FAST_TIMEOUT)
+DV_RUNS_npdeep := $(DV_RUNS_REFUSAL)
 
 # Random mixed traffic on fixed seeds, with clocks apart in some runs. The large
 # build runs fewer cycles to stay within about a minute per seed.
@@ -85,10 +97,17 @@ DV_ARGS_random10 := +RANDOM_CYCLES=60000
 DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
-# More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default build
+# More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
+# build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,
+# and RANDOM_ARGS adds plusargs (the clock periods), with RANDOM_NAME naming the runs apart.
 SEEDS ?= 4
-DV_RANDOM_MORE = $(foreach n,$(shell seq 1000 $$((999 + $(SEEDS)))),seed$(n):$(n):random)
-DV_RANDOM_RESULTS = $(foreach r,$(DV_RANDOM_MORE),$(DV_BUILD)/default/$(call dv_word,$(r),1).result)
+SEED_FIRST ?= 1000
+RANDOM_CONFIG ?= default
+RANDOM_NAME ?= seed
+DV_RANDOM_ARGS_large := +RANDOM_CYCLES=60000
+RANDOM_ARGS ?=
+DV_RANDOM_MORE = $(foreach n,$(shell seq $(SEED_FIRST) $$(($(SEED_FIRST) + $(SEEDS) - 1))),$(RANDOM_NAME)$(n):$(n):random)
+DV_RANDOM_RESULTS = $(foreach r,$(DV_RANDOM_MORE),$(DV_BUILD)/$(RANDOM_CONFIG)/$(call dv_word,$(r),1).result)
 
 # The throughput and read tests run with the clocks 0.5% apart
 DV_SKEW_AB := +A_PERIOD_NS=2.233 +B_PERIOD_NS=2.222
@@ -165,7 +184,7 @@ endef
 test-random:
 	@mkdir -p $(DV_BUILD)
 	@rm -f $(DV_RANDOM_RESULTS)
-	@echo "test-random: $(SEEDS) seeds from 1000 on the default build, $(DV_JOBS) jobs"
+	@echo "test-random: $(SEEDS) seeds from $(SEED_FIRST) on the $(RANDOM_CONFIG) build, $(DV_JOBS) jobs"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(DV_JOBS) dv-random-results
 	@dv/tests/summary.sh $(DV_KNOWN) $(DV_RANDOM_RESULTS)
 
@@ -174,4 +193,5 @@ dv-random-results: $(DV_RANDOM_RESULTS)
 dv_comma := ,
 $(foreach c,$(DV_CONFIGS),$(eval $(call DV_BUILD_RULE,$(c))))
 $(foreach c,$(DV_CONFIGS),$(foreach r,$(DV_RUNS_$(c)),$(eval $(call DV_RUN_RULE,$(c),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3)))))
-$(foreach r,$(DV_RANDOM_MORE),$(eval $(call DV_RUN_RULE,default,$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3))))
+$(foreach r,$(DV_RANDOM_MORE),$(eval DV_ARGS_$(call dv_word,$(r),1) := $(DV_RANDOM_ARGS_$(RANDOM_CONFIG)) $(RANDOM_ARGS)))
+$(foreach r,$(DV_RANDOM_MORE),$(eval $(call DV_RUN_RULE,$(RANDOM_CONFIG),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3))))

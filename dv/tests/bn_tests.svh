@@ -104,6 +104,7 @@ class bn_tests #(
       "cpl_gap_down": test_cpl_gap_down();
       "stopped_reset": test_stopped_reset();
       "refusal_window": test_refusal_window();
+      "refusal_window_ba": test_refusal_window_ba();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
