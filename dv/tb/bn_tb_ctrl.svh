@@ -383,17 +383,16 @@ class bn_ctrl_model #(
     // Draw in every open cycle, so that the random sequence does not depend on the policy
     ready = $urandom_range(99) < tx_ready_pct[c];
 
-    // Pulse policy
-    if (tx_ready_period[c] != 0) begin
-      ready = tx_phase[c] == 0;
-      tx_phase[c] = (tx_phase[c] + 1) % tx_ready_period[c];
-      return ready;
-    end
-
-    // Held low, or random with a bounded stall
+    // Held low
     if (!tx_free_driven[c]) begin
       tx_low_run[c] = 0;
       return 1'b0;
+    end
+
+    // Pulse or random, with the stall bounded across a change of policy too
+    if (tx_ready_period[c] != 0) begin
+      ready = tx_phase[c] == 0;
+      tx_phase[c] = (tx_phase[c] + 1) % tx_ready_period[c];
     end
     if (tx_low_run[c] >= tx_stall_max) ready = 1'b1;
     tx_low_run[c] = ready ? 0 : tx_low_run[c] + 1;
