@@ -657,6 +657,7 @@
     int unsigned at;
     int unsigned stray_at;
     int unsigned remaining;
+    int unsigned key;
     logic [15:0] completer;
     bit ro;
     period = env.ctrl[s].period_ns;
@@ -694,6 +695,11 @@
     end
     if (!env.model.read_by_tag[s].exists(tag)) return;
     original = env.model.read_by_tag[s][tag];
+
+    // A read that leaves here was forwarded, even where an event left it two outcomes, so a
+    // reset of this side can lose it
+    key = rnd_key(hdr_req_id(original.hdr), hdr_req_tag(original.hdr));
+    if (rnd_busy[1-s].exists(key)) rnd_busy[1-s][key] = 1;
     completer = $urandom_range(2) == 0 ? env.host_rid(s, $urandom_range(3)) : env.completer_id[s];
     ro = $urandom_range(9) == 0;
     foreach (parts[i]) begin
@@ -802,6 +808,15 @@
   function void rnd_emit(int s, rnd_cpl_t item);
     bn_pred pred;
     if (item.kind == RND_UNEXP) begin
+      // Hold back a stray completion until a reset side has taken its configuration. It
+      // would queue behind the counter clear and be counted after the count restarts.
+      if (rnd_short_timeout[s]) begin
+        rnd_note(s, "completion withheld");
+        return;
+      end
+      if (rnd_trace)
+        say($sformatf("emit unexpected at side %0d tag %0d: %s", s, item.bridge_tag,
+                      item.tlp.describe()));
       pred = new();
       pred.ingress = s;
       pred.request = item.tlp;
@@ -1516,6 +1531,7 @@
       rnd_err_base[v][k] = env.sb.err_events[v][k];
       rnd_slack[v][k] = 0;
     end
+    if (rnd_trace) say($sformatf("error counts of side %0d start again", v));
     while (env.model.quarantine_state(o) != QUARANTINE_OFF) cycles(1, o);
 
     // Let v take its configuration before the traffic resumes, so that no peer write from o
