@@ -90,8 +90,9 @@ DV_ARGS_random13 := +RANDOM_CYCLES=40000
 DV_ARGS_random14 = $(DV_SKEW_AB) +RANDOM_CYCLES=40000
 $(DV_BUILD)/macro/Vbn_tb_top: $(DV_GL_MODELS)
 
-# The npdeep build runs them at NP_DEPTH 32, four times the smallest depth, because the
-# parameter table sets no largest. make DV_CONFIGS=npdeep test-top runs it, outside CI.
+# The npdeep build runs the refusal runs at NP_DEPTH 32, four times the smallest depth,
+# because the parameter table sets no largest. make DV_CONFIGS=npdeep test-top runs it,
+# outside CI.
 DV_PARAMS_npdeep := -GNP_DEPTH=32 $(DV_FAST_TIMEOUT)
 DV_RUNS_npdeep := $(DV_RUNS_REFUSAL)
 
