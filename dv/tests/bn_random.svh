@@ -66,6 +66,7 @@
   int unsigned rnd_cycles;
   rnd_cpl_t rnd_cpls[2][$];
   int unsigned rnd_busy[2][int unsigned];
+  int unsigned rnd_write_tag[2];
   int unsigned rnd_next_tag[2];
   int unsigned rnd_sent[2][string];
   int unsigned rnd_gap_max[2];
@@ -210,11 +211,14 @@
     return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer read" : "register read");
   endfunction
 
+  // Give each register write its own tag, so that the error reports of two writes to the same
+  // register can be told apart when an event leaves one of them two outcomes
   function bn_pred rnd_reg_write(int x, logic [12:0] offset, logic [31:0] data[$]);
     bn_tlp tlp;
     tlp = new();
-    tlp.make_request(1'b1, BAR0 + off(int'(offset)), 4 * data.size(), env_t::SHARED_RID, 10'd0,
-                     BAR_0);
+    rnd_write_tag[x] = (rnd_write_tag[x] + 1) % 256;
+    tlp.make_request(1'b1, BAR0 + off(int'(offset)), 4 * data.size(), env_t::SHARED_RID,
+                     10'(rnd_write_tag[x]), BAR_0);
     foreach (data[i]) for (int b = 0; b < 4; b++) tlp.payload.push_back(data[i][8*b+:8]);
     return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer write" : "register write");
   endfunction
