@@ -46,6 +46,30 @@ parameter at its default and checks the reset value of CPL_TIMEOUT. The
 macro build runs the macro models (see Macro build). The throughput,
 translation and read tests run with the two clocks 0.5% apart.
 
+Each controller model decides its transmit readies from a policy and the link
+state alone, and never from the bridge's valids. The bridge presents a first
+beat only on a channel whose ready was high in the cycle before, so a
+controller that waits for valid would never be sent anything. A test sets each
+channel's policy: ready high at random in a given share of cycles, held low,
+or high for one cycle in every 2 to 8 cycles. The random policy never keeps
+ready low for more than 16 cycles in a row. The model checks the rule at both
+ends of the port in every cycle, and a breach is a protocol violation that
+fails the test:
+
+* A first beat may appear on a channel only if that channel's ready was high
+  in the cycle before, unless the same first beat was already presented there
+  in that cycle.
+* Under a policy that does not hold ready low, each channel's ready must rise
+  within 16 cycles, whether or not its valid is high.
+
+Each test's log gives the number of first beats checked at each side. Both
+checks were shown to fail on scratch copies of the testbench that were not
+kept. With every ready of the model also waiting for its channel's valid, the
+second check fired on all three channels of both sides 71 ns into posted, and
+posted failed. With side B's P ready tied high at the bridge's port while the
+model kept its own random ready, the first check fired in posted and was the
+only failure of cross_4k. Both ran in the plain build with seed 31.
+
 =================== ================================================================================
 Test                Checks
 =================== ================================================================================
@@ -100,6 +124,7 @@ rr_np_credit        A read with the last non-posted header credit against a stre
 cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
 stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
 refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
+refusal_window_ba   The same with the sides swapped, reads from B and A's link going down
 random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 =================== ================================================================================
 
@@ -176,7 +201,8 @@ classes and poisoned TLPs are mixed in, with register, doorbell, scratchpad,
 message, peer and table traffic. The completer model splits at RCB, reorders
 tags, varies its latency and injects timeouts, late, unexpected, oversized,
 poisoned, UR and CA completions. Transmit readies, credits and the MSI-X and
-error-report readies are random. Each side's link goes down and returns,
+error-report readies are random, and now and then one transmit channel gets
+the pulsed ready policy. Each side's link goes down and returns,
 enters L1 and is woken, and is reset alone once, with accesses waiting for
 the first cycle after the reset.
 
@@ -248,7 +274,51 @@ of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
-1000 on the default build.
+1000 on the default build. SEED_FIRST sets the first seed, RANDOM_CONFIG
+another build of DV_CONFIGS, RANDOM_ARGS more plusargs such as the clock
+periods, and RANDOM_NAME the prefix of the run names, so that runs with
+different clocks keep their own logs. For example, ``make test-random SEEDS=8
+SEED_FIRST=1200 RANDOM_CONFIG=large RANDOM_NAME=skew
+RANDOM_ARGS='+A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233'`` runs eight seeds of the
+large build with B's clock 0.5% slower.
+
+The table gives the seeds run outside CI with ``make test-random``, with the
+transmit ready checks and the pulsed ready policy in place. Every row ran
+before fix 3 of the random test below, and the rows of seeds up to 1029 and
+of the small and large builds also before fixes 1 and 2. The fixes change
+only the test's bookkeeping, and each failing seed was run again after its
+fix.
+
+======= =============================== ============ ==================================================
+Build   Clocks                          Seeds        Result
+======= =============================== ============ ==================================================
+default Equal                           1000 to 1019 18 passed, 1011 and 1018 failed on testbench faults
+                                                     1 and 2 below, both pass after their fixes
+default A 25% slower (2.778, 2.222 ns)  1020 to 1029 9 passed, 1024 failed on fault 2, passes after it
+default B 25% slower (2.222, 2.778 ns)  1030 to 1039 10 passed
+default Equal                           1040 to 1044 4 passed, 1043 failed on fault 3, passes after it
+small   A 0.5% slower                   1100 to 1109 10 passed
+large   B 0.5% slower                   1200 to 1207 8 passed
+======= =============================== ============ ==================================================
+
+The failures were faults of the random test, not of the design:
+
+1. A read queued as the far link returned has two outcomes. When it was
+   forwarded and then lost in a reset of the far side, the test still
+   expected its timeout completion, because it had kept the refused
+   outcome's bookkeeping. A read that leaves at the far side is now settled
+   as forwarded.
+2. A stray completion that the completer sent to a side that was reset, while
+   its configuration was still queued, was counted after the configuration
+   cleared CNT_UNEXP_CPL but predicted before the count restarted, so the
+   counter read one above its range. Stray completions toward a side are now
+   held back until it has taken its configuration.
+3. Every register write of the test had tag 0, so two peer writes to the same
+   register had the same header. The refused outcome of a write met by a link
+   return stayed open, and a later refusal of an identical write in a reset
+   of the other side matched it, so the write appeared refused 115 cycles
+   after the link returned. Each register write now has its own tag, which
+   leaves such a match possible only for writes 256 register writes apart.
 
 Refusal window test
 -------------------
@@ -270,6 +340,35 @@ ready is high again, within 6,000 cycles. UR error reports at A are allowed
 but not required, because the refusals at A's ingress and those of
 containment cannot be told apart at the ports. After each round B's link
 returns and two reads must complete normally.
+
+refusal_window_ba runs the same rounds with the sides swapped, so the reads
+come from B and A's link goes down. Each run of both tests uses one of three
+clock settings: the clocks 0.5% apart, A's clock 25% slower than B's (2.778
+and 2.222 ns), and B's clock 25% slower than A's. These three runs are part of
+the default build in ``make test-top``, at NP_DEPTH 8, the smallest depth of
+the parameter table. The parameter table gives no largest NP_DEPTH, so the
+npdeep build runs them again at NP_DEPTH 32 with ``make DV_CONFIGS=npdeep
+test-top``, outside CI.
+
+The table gives the last results, with the clock periods in ns. The reads
+column is the most reads of one round that the requesting side took before
+the far link went down, and after it, for refusal_window and then
+refusal_window_ba.
+
+====================== ============ ======== ================================ ================
+Build and run          Clocks A, B  NP_DEPTH Result                           Reads
+====================== ============ ======== ================================ ================
+default refusal        2.233, 2.222 8        Both passed, 481 checks each     15, 5 and 15, 5
+default refusal_slow_a 2.778, 2.222 8        Both passed, 481 checks each     15, 5 and 16, 5
+default refusal_slow_b 2.222, 2.778 8        Both passed, 481 checks each     16, 5 and 15, 5
+npdeep refusal         2.233, 2.222 32       Both passed, 1,633 checks each   39, 5 and 39, 5
+npdeep refusal_slow_a  2.778, 2.222 32       Both passed, 1,633 checks each   39, 5 and 40, 6
+npdeep refusal_slow_b  2.222, 2.778 32       Both passed, 1,633 checks each   40, 5 and 39, 5
+====================== ============ ======== ================================ ================
+
+The default rows come from ``make test-top`` and the npdeep rows from ``make
+DV_CONFIGS=npdeep test-top``. No round admitted more than 6 reads after the
+far link went down.
 
 bn_npt unit tests
 =================
