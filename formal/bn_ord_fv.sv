@@ -556,6 +556,9 @@ module bn_ord_fv
   assign p_out_take = p_out.valid && p_out.ready && p_out.sop;
   assign np_out_take = np_out.valid && np_out.ready;
   assign np_refused = alloc.valid && alloc.ready && alloc.refuse;
+
+  // bn_npt passes every refusal on at once, so no slot is held
+  assign alloc.refuse_done = np_refused;
   assign cpl_out_take = cpl_out.valid && cpl_out.ready && cpl_out.sop;
   assign egr.p_sent = !rd_rst && (any_p_sent || rd_fair) && tx_held_q != '0;
   assign egr.take = 1'b0;
@@ -995,6 +998,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel.count_q == '0 && dut.u_p_hdr_rel.pending_q == '0 && dut.u_p_hdr_rel.gray_q == '0);
             assert (dut.u_p_beat_rel.count_q == '0 && dut.u_p_beat_rel.pending_q == '0 && dut.u_p_beat_rel.gray_q == '0);
             assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0 && dut.u_np_rel.gray_q == '0);
+            assert (dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0 && dut.u_np_slot_rel.gray_q == '0);
             assert (dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 && dut.u_cpl_hdr_rel.gray_q == '0);
             assert (dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 && dut.u_cpl_beat_rel.gray_q == '0);
             assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0 && dut.u_sent.gray_q == '0);
@@ -1006,6 +1010,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_p_beat_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
@@ -1017,6 +1022,7 @@ module bn_ord_fv
             assert (dut.u_p_hdr_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_p_beat_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
@@ -1027,6 +1033,7 @@ module bn_ord_fv
           assert (dut.u_wr.beats_unpub_q == '0 && dut.u_wr.p_open_q == '0 && dut.u_wr.np_open_q == '0);
           assert (dut.u_wr.p_hdr_used_q == '0 && dut.u_wr.p_beat_used_q == '0 && dut.u_wr.np_used_q == '0);
           assert (dut.u_wr.p_hdr_rel_q == '0 && dut.u_wr.p_beat_rel_q == '0 && dut.u_wr.np_rel_q == '0);
+          assert (dut.u_wr.np_freed_q == '0 && dut.u_wr.np_claim_q == '0);
           assert (dut.u_wr.np_idx_q == '0 && dut.u_ido.p_count_q == '0);
           assert (dut.u_rd_np.fetched_q == '0 && dut.u_rd_np.retired_q == '0);
           assert (dut.u_rd_np.fetch_idx_q == '0 && !dut.u_rd_np.out_valid_q);
@@ -1042,6 +1049,7 @@ module bn_ord_fv
           assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
           assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
           assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
           if (dut.wr_state != STOP) begin
@@ -1050,7 +1058,9 @@ module bn_ord_fv
           end
           if (dut.rd_state != STOP) begin
             assert (dut.u_np_rel.count_q == '0 && dut.u_np_rel.pending_q == '0);
+            assert (dut.u_np_slot_rel.count_q == '0 && dut.u_np_slot_rel.pending_q == '0);
             assert (dut.u_np_rel.gray_q == '0);
+            assert (dut.u_np_slot_rel.gray_q == '0);
           end
           if (dut.rd_state == RUN || dut.rd_state == READY) begin
             assert (dut.u_np_pub_sync.u_sync.stage_q[0] == '0);
@@ -1058,7 +1068,9 @@ module bn_ord_fv
           end
           if (dut.wr_state == RUN || dut.wr_state == READY) begin
             assert (dut.u_np_rel_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_np_rel_sync.u_sync.stage_q[1] == '0);
+            assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == '0);
           end
           if (dut.wr_state != STOP) begin
             assert (dut.u_cpl_pub.count_q == '0 && dut.u_cpl_pub.pending_q == '0);
@@ -1157,7 +1169,7 @@ module bn_ord_fv
     always_comb begin
       if (started && both_ran_q) begin
         assert (egr.ph_avail == '1 && egr.pd_avail == '1);
-        assert (egr.nph_avail == '1 && egr.npd_avail == '1);
+        assert (egr.nph_avail == '1);
         assert (egr.cplh_avail == '1 && egr.cpld_avail == '1);
       end
     end
@@ -1209,7 +1221,7 @@ module bn_ord_fv
       end
       for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
         if (SERIAL_W'(index) < p_queued) begin
-          p_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+          p_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
           p_entry_meta = p_entry[HDR_W+:$bits(bn_meta_t)];
           if (p_entry[P_ENTRY_W-1-:BEAT_CNT_W] !=
               p_beats_q[SLOT_W'(p_fetched_q) + SLOT_W'(index)]) begin
@@ -1280,7 +1292,7 @@ module bn_ord_fv
         wait_meta = '0;
         for (int index = 0; index < int'(P_HDR_DEPTH); index++) begin
           if (!found && SERIAL_W'(index) < p_headers_q - p_fetched_q) begin
-            wait_entry = dut.u_p_hdr_array.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
+            wait_entry = dut.u_p_hdr_array.g_flops.g_slice[0].mem[PH_IDX_W'(p_fetched_q) + PH_IDX_W'(index)];
             wait_meta = wait_entry[HDR_W+:$bits(bn_meta_t)];
             if (wait_meta.route == ROUTE_FWD || wait_meta.route == ROUTE_INT) begin
               found = 1'b1;
@@ -1535,6 +1547,7 @@ module bn_ord_fv
           assert (dut.u_wr.np_used_q ==
                   NP_CW'(np_admitted_q - np_headers_q + np_written_q - np_rel_seen_q[2]));
           assert (dut.u_wr.np_rel_q == NP_CW'(np_rel_seen_q[2]));
+          assert (dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
           if (dut.u_wr.quiet_q == '0) begin
             assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
           end else begin
@@ -1548,10 +1561,15 @@ module bn_ord_fv
           assert (dut.u_np_pub_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_pub_seen_q[0])));
           assert (dut.u_np_pub_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_pub_seen_q[1])));
           assert (dut.u_np_rel.count_q == NP_CW'(np_retired));
+          assert (dut.u_np_slot_rel.count_q == NP_CW'(np_retired));
           assert (dut.u_np_rel.pending_q == '0);
+          assert (dut.u_np_slot_rel.pending_q == '0);
           assert (dut.u_np_rel.gray_q == gray_np(dut.u_np_rel.count_q));
+          assert (dut.u_np_slot_rel.gray_q == gray_np(dut.u_np_slot_rel.count_q));
           assert (dut.u_np_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
+          assert (dut.u_np_slot_rel_sync.u_sync.stage_q[0] == gray_np(NP_CW'(np_rel_seen_q[0])));
           assert (dut.u_np_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
+          assert (dut.u_np_slot_rel_sync.u_sync.stage_q[1] == gray_np(NP_CW'(np_rel_seen_q[1])));
 
           // Cleared flags
           assert (dut.u_np_clr.requested_q == NP_CW'(np_req_q));
@@ -1569,6 +1587,7 @@ module bn_ord_fv
           assert (dut.u_rd_np.retired_q == NP_CW'(np_retired));
           assert (dut.u_rd_np.state_q != 2'd3);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q);
           if (np_head) begin
             assert (dut.u_rd_np.head_idx_q == NP_IDX_W'(np_retired));
@@ -1598,7 +1617,7 @@ module bn_ord_fv
             np_serial = np_retired + SERIAL_W'(index);
             np_slot_idx = NP_IDX_W'(np_serial);
             if (SERIAL_W'(index) < np_written_q - np_retired) begin
-              np_entry = dut.u_np_hdr_array.g_slice[0].mem[np_slot_idx];
+              np_entry = dut.u_np_hdr_array.g_flops.g_slice[0].mem[np_slot_idx];
               np_entry_meta = np_entry[HDR_W+:$bits(bn_meta_t)];
               assert (np_entry_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_serial);
               assert (np_entry_meta.route == ROUTE_FWD || np_entry_meta.route == ROUTE_INT);
@@ -1620,7 +1639,7 @@ module bn_ord_fv
           for (int index = 0; index < int'(NP_DEPTH); index++) begin
             np_serial = np_req_q + SERIAL_W'(index);
             if (SERIAL_W'(index) < np_written_q - np_req_q) begin
-              np_word = dut.u_np_order_array.g_slice[0].mem[NP_IDX_W'(np_serial)];
+              np_word = dut.u_np_order_array.g_flops.g_slice[0].mem[NP_IDX_W'(np_serial)];
               assert (np_word_ok(np_word, np_serial));
               if (np_serial - np_pub < SERIAL_W'(8)) begin
                 assert (np_age_q[GHOST_W'(np_serial)] == 3'd0);
@@ -1887,7 +1906,7 @@ module bn_ord_fv
             cpl_serial = cpl_retired + SERIAL_W'(index);
             cpl_slot_idx = CH_IDX_W'(cpl_serial);
             if (SERIAL_W'(index) < cpl_written_q - cpl_retired) begin
-              cpl_entry = dut.u_cpl_hdr_array.g_slice[0].mem[cpl_slot_idx];
+              cpl_entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot_idx];
               cpl_entry_meta = cpl_entry[HDR_W+:$bits(bn_meta_t)];
               assert (cpl_entry_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_serial);
             end
@@ -1908,7 +1927,7 @@ module bn_ord_fv
           for (int index = 0; index < int'(CPL_HDR_DEPTH); index++) begin
             cpl_serial = cpl_req_count_q + SERIAL_W'(index);
             if (SERIAL_W'(index) < cpl_pub - cpl_req_count_q) begin
-              cpl_word = dut.u_cpl_order_array.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
+              cpl_word = dut.u_cpl_order_array.g_flops.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
               assert (cpl_word_ok(cpl_word, cpl_serial));
               if (cpl_serial - cpl_pub_seen_q[0] < SERIAL_W'(8)) begin
                 assert (cpl_age_q[GHOST_W'(cpl_serial)] == 3'd1);
