@@ -283,8 +283,9 @@ RANDOM_ARGS='+A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233'`` runs eight seeds of the
 large build with B's clock 0.5% slower.
 
 The table gives the seeds run outside CI with ``make test-random``, with the
-transmit ready checks and the pulsed ready policy in place. Every row ran
-before fix 3 of the random test below, and the rows of seeds up to 1029 and
+transmit ready checks and the pulsed ready policy in place, on the RTL before
+the non-posted slot was held for each refusal. Every row ran before fix 3 of
+the random test below, and the rows of seeds up to 1029 and
 of the small and large builds also before fixes 1 and 2. The fixes change
 only the test's bookkeeping, and each failing seed was run again after its
 fix.
@@ -372,8 +373,9 @@ npdeep refusal_slow_b  2.222, 2.778 32       Both passed, 1,633 checks each   40
 ====================== ============ ======== ================================ ================
 
 The default rows come from ``make test-top`` and the npdeep rows from ``make
-DV_CONFIGS=npdeep test-top``. No round admitted more than 6 reads after the
-far link went down.
+DV_CONFIGS=npdeep test-top``. The npdeep rows ran on the RTL before the
+non-posted slot was held for each refusal, and have not been run since. No
+round admitted more than 6 reads after the far link went down.
 
 bn_npt unit tests
 =================
