@@ -6,8 +6,9 @@
 # count for that. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row)
 # can be set on the command line.
 
+# A row takes 9 to 177 CPU-s, and the limit leaves room for a loaded machine
 MUTANT_JOBS ?= $(shell nproc)
-MUTANT_LIMIT ?= 1500
+MUTANT_LIMIT ?= 3600
 
 mutants:
 	@MUTANT_BUILD=$(BUILD)/mutants MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
@@ -18,10 +19,9 @@ mutants-npt:
 	@MUTANT_BUILD=$(BUILD)/mutants-npt MUTANT_RESULTS=$(BUILD) MUTANT_JOBS=$(MUTANT_JOBS) \
 	  MUTANT_LIMIT=$(MUTANT_LIMIT) MUTANT_TESTS='^test-npt$$' dv/mutants/run.sh
 
-# Mutant share of CI. It stays at the bn_npt rows until every row of the table is
-# killed or waived, and CI_MUTANTS=mutants on the command line or in the
-# environment runs the whole table.
-CI_MUTANTS ?= mutants-npt
+# Mutant share of CI, the whole table. CI_MUTANTS=mutants-npt on the command line
+# or in the environment runs the bn_npt rows alone.
+CI_MUTANTS ?= mutants
 
 .PHONY: mutants mutants-npt ci-mutants
 

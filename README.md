@@ -62,18 +62,16 @@ units are described in [doc/architecture.rst](doc/architecture.rst), the test pl
 
 ## Running
 
-CI runs `make lint test elab formal coverage` and a share of the mutant table through
-`.ci/run`, which installs what Debian serves of the tools it uses and passes with an empty HOME.
-It runs two lanes side by side. One runs lint, test, coverage and the mutants, and the other
-runs elab and formal, so that the proofs keep both cores busy while the test builds wait on each
-other.
-Each lane stops at its own first failure, and `.ci/run` prints the wall and CPU time of every
-step. The mutant share is set by CI_MUTANTS in `dv/mutants/mutants.mk`. It is `mutants-npt`
-until every row of the table is killed or waived, and `CI_MUTANTS=mutants .ci/run` runs the
-whole table, in which a survivor fails CI. Every top-level build, simulation and mutant row
-prints its own wall and CPU time. The tools are Verilator 5.052, slang, Yosys with read_slang,
-SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at
-`$FLOW_HOME`.
+CI runs `make lint test elab formal coverage mutants` through `.ci/run`, which installs what
+Debian serves of the tools it uses and passes with an empty HOME. It runs two lanes side by
+side. One runs lint, test, coverage and the whole mutant table, and the other runs elab and
+formal, so that the proofs keep both cores busy while the test builds wait on each other.
+Each lane stops at its own first failure, and a surviving mutant fails CI. `.ci/run` prints the
+wall and CPU time of every step and lane, and every top-level build, simulation, formal run and
+mutant row prints its own. `CI_MUTANTS=mutants-npt .ci/run` runs only the bn_npt rows of the
+table. A formal run is limited in CPU time (1,800 s), not in wall clock. The tools are
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (Debian), Icarus
+Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 
 | Target | What it does |
 |---|---|
@@ -83,11 +81,11 @@ SymbiYosys, ccache, rumur (Debian), Icarus Verilog and the OpenROAD flow scripts
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
 | `make formal` | SymbiYosys proofs and bounded checks of bn_ord and bn_npt at small sizes |
-| `make formal-deep` | Deep two-clock bounded and cover runs of bn_ord, hours of one core each (outside CI) |
-| `make mutants` | Runs the whole mutant table against its catching tests (in CI with `CI_MUTANTS=mutants`) |
+| `make formal-deep` | Drain bound runs of bn_ord's lanes and deep two-clock bounded and cover runs, minutes to hours of one core each (outside CI) |
+| `make mutants` | Runs the whole mutant table against its catching tests (in CI) |
 | `make mutants-npt` | Runs the bn_npt share of the mutant table |
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
-| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants-npt` by default |
+| `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants` (the whole table) by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
 | `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
 | `make units` | Cells, flops and macros per unit instance, after `make synth` (outside CI) |
@@ -121,7 +119,7 @@ targets are the requirements' figures.
 | Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
 | Mutants, all 27, one row at a time | every mutant killed or waived | 25 killed, 2 waived (m20, m21), none surviving. m07, m13, m16, m17, m22, m24 and m31 were run on this RTL and the other rows on the RTL before the last handshake change. m03, m15 and m25 left the table with the logic they sat on | `dv/mutants/run.sh <id>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | 90 minutes and 4,761 CPU-seconds on two cores shared with other work, failed on the 6 surviving mutants and on three formal runs stopped at their 900 s limit by the load. At least 42 minutes on two cores of its own | `CI_MUTANTS=mutants .ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | 3,489 CPU-seconds and 114 minutes on four cores shared with other work (load average 21 to 35), before the cuts of the mutant builds, failed on the 3 surviving mutants and on seven formal runs stopped at the former 1,800 s wall-clock limit. About 4,700 CPU-seconds with the complete formal step of a later two-core run (1,816 CPU-seconds), 39 minutes on two cores of its own. Not yet run to its end on two cores | `CI_MUTANTS=mutants .ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 384,413 cells, 62,958 flops, 24 SRAM macros and 32 register file macros, worst setup slack +550.4 ps at the slow corner before placement, 465 crossing endpoints each way all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 183,523 cells, 32,916 flops, 32 SRAM macros and 8 register file macros, worst setup slack +593.9 ps at the slow corner before placement, 464 crossing endpoints each way all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 585 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,099 posted and 4,751 completion cycles stalled inside a TLP | `make gl-test` |
@@ -135,18 +133,26 @@ Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), who
 are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
 theirs from a register on the egress clock, because its holding buffers capture them on
 clk_egr, whose tree a unit laid out alone builds apart from clk's. The flow here routes about
-30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far, so at most
-one detailed route runs at a time beside other work.
+30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far except
+bn_ord, so at most one detailed route runs at a time beside other work. Every figure in the
+table comes from `make pnr SYN_DESIGN=<unit>` (with `TOP_PARAMS` for a reduced size), read by
+its `make pnr-check` where the run finished and from the flow's stage reports where it did not.
+
+bn_ord keeps its P and Cpl data arrays in 16 fakeregfile_64x64 macros. `syn/ord_macros.tcl`
+places them by hand in four columns at the centre of the core, and the die side of 194.4 um is
+set by its 7,321 pins. `make pnr-check` also checks bn_ord's crossings: every path from the
+write clocks to the read clocks, or back, must end under the max delay of `syn/ord.sdc`, and
+none may carry a hold check.
 
 | Unit and size | Cells after synthesis | Result | Worst slack, slow corner (setup, hold) | Worst slack, fast corner (setup, hold) |
 |---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
 | bn_rx, full size | 5,788 | passed: every net routed, 0 DRC violations | +512.7 ps, +37.2 ps | +827.1 ps, +29.2 ps |
-| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed with the present constraints, detailed routing not run | +180.8 ps, +25.7 ps after global routing | not read |
+| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed again (0 overflow), and its detailed route had not finished when this table was written | +180.8 ps, at least +25.7 ps after global routing | at least +180.8 ps, +25.7 ps after global routing |
 | bn_regs, full size | 36,294 | not finished: detailed routing stopped at 20% of its first pass for lack of time | +545.1 ps, +40.7 ps after global routing | not read |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | failed by 0.9 ps: every net routed and 0 DRC violations, but three err outputs miss hold at the fast corner against the 5% hold budget it ran with | +206.5 ps, +95.9 ps | +707.6 ps, −0.9 ps (total −2.2 ps) |
-| bn_ord, DATA_W 128, 8 IDs, 4 segments, smallest queues at that width | 96,548 (90,633 at CPL_DATA_BEATS 32) | not run: past what the flow here routes | – | – |
+| bn_ord, full size, 16 macros | 49,340 (8,912 flops) | not finished: clock tree synthesis and global routing passed (53,893 cells, 0 overflow), and detailed routing ran out of memory at 17.6 GB in its first pass | +157.4 ps, at least +16.3 ps after global routing | at least +157.4 ps, +16.3 ps after global routing |
 
 bn_tx failed clock tree synthesis three times before the egress budgets, each time because the
 resizer reached its buffer limit repairing hold: against budgets from the ideal clock edge,
@@ -161,16 +167,30 @@ bn_pm needed three attempts: the first, on the RTL before its outputs were regis
 hold at its gated clock outputs, which now take no output delay, and the second ended 2 ps short
 of hold at the fast corner, which a 20 ps hold margin for bn_pm closed. Every run used the RTL
 of its unit as it is now, except bn_npt, whose run predates a declaration reorder in
-bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal.
+bn_npt_drain and the rewrite of its tag ages, which an equivalence run showed to be equal, and
+bn_ord and bn_tx. Their runs predate the refusal slot count, which adds a Gray count from the
+read half to the write half of bn_ord, and the removal of the non-posted data credit from the
+egress interface and of a completion drop flag from bn_tx.
 
-bn_ord and the whole top cannot be laid out here at any size in the parameter table. The queue
-arrays of bn_ord are flops at about 5.4 cells per stored bit, the posted data queue must hold
-the largest payload plus 8 beats (40 beats at DATA_W 128), and each completion data queue must
-hold a largest TLP, so bn_ord is at least 90,633 cells, of which its two data arrays take about
-55,600. The reduced top of `GL_TOP_PARAMS` synthesizes to 300,045 cells, about 172,000 of them
-outside the two bn_ord. The crossings and top-level ports are therefore timed only after
-synthesis, where `make synth` stops if a port lacks either delay or a path between the two
-clocks ends outside the crossing lists of `syn/constraints.sdc`.
+bn_ord took three attempts at full size. The first, on the die of the default utilization
+(175.7 um), was stopped before pin placement, because that die has about 7,230 pin places for
+its 7,321 pins. In the second, the macro placer spread the macros along the die edges, where one
+clock buffer drove four to nine macros across the die. The read clock reached the macros with up
+to 343 ps of skew, hold missed by up to 266 ps before repair, and clock tree synthesis stopped
+because 19 of the hold buffers added near the macros could not be legally placed. The third, with
+the macros placed by hand, passed clock tree synthesis with 136 hold buffers and then global
+routing. Its detailed route grew to 17.6 GB within the first 40% of its first pass and was
+killed by the kernel for lack of memory. Started again on two threads, it had grown to 7.4 GB
+before 10% of the first pass, about as fast as on four, and a later start on four threads
+reached 16.5 GB soon after 20%. Both were stopped, because a layout can take at most 12 GB on
+this machine beside other work. A smaller bn_ord cannot be laid out alone. Its ports are
+interfaces, which keep their default DATA_W of 512 when bn_ord is the top, so
+`TOP_PARAMS="DATA_W 256"` gave 49,370 cells with the same 7,321 pins and only 8 macros.
+
+The whole top cannot be laid out here at any size in the parameter table, because the reduced
+top of `GL_TOP_PARAMS` synthesizes to 183,523 cells. The crossings and top-level ports of the whole block are therefore timed only after synthesis,
+where `make synth` stops if a port lacks either delay or a path between the two clocks ends
+outside the crossing lists of `syn/constraints.sdc`.
 
 ### Cells, flops and macros per unit
 
@@ -209,38 +229,53 @@ not passed on every unit and one known issue can act on stale state.
   A catch used without its synchronizer closes the proof but feeds an asynchronous assertion
   into synchronous logic, so it was not kept. The top-level stopped_reset test, which stops one
   side's clock through a whole reset of the other side under traffic, passes.
-- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing and bn_regs
-  stopped in detailed routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps
-  at three err outputs at the fast corner, against the 5% output hold budget of the constraints
-  it started with. The present constraints owe 1% there, and bn_npt has not been run again with
-  them (see the layout table). bn_ord
-  and the whole top cannot be laid out here at any size in the parameter table, because the
-  queue arrays are flops (bn_ord at least 90,633 cells, the reduced top 300,045), so the
-  crossings and the top-level ports are timed only after synthesis.
+- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, but its
+  detailed route had not finished when this was written, and bn_regs stopped in detailed
+  routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps at three err
+  outputs at the fast corner, against the 5% output hold budget of the constraints it started
+  with. The present constraints owe 1% there, and bn_npt has not been run again with them. bn_ord at full size passed clock tree synthesis
+  and global routing with +157.4 ps setup and +16.3 ps hold, but its detailed route grew past
+  17.6 GB in its first pass, more than a layout can take on this machine, and a smaller bn_ord
+  cannot be laid out alone because its interface ports keep their default widths. The whole
+  top cannot be laid out here at any size in the parameter table, so its crossings and
+  top-level ports are timed only after synthesis (see the layout table).
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
-  invariants are proved at the smallest queues, and so is the completion lane's share of the
-  bound in a run of about 17 CPU-minutes outside CI. The posted and non-posted lane's run gave
-  no verdict in 50 minutes, and bn_npt's delivery bound is checked in simulation only
-  (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl order, loss and
-  duplication are bounded at 52 steps, where no data pointer, crossing count or the posted
-  sequence number wraps. The deep two-clock runs of `make formal-deep` (150 steps, 512-bit
-  bus) have not been run to their end. The bn_ord proofs use 2 non-posted and 2 completion
-  header slots, below the parameter table's minimum. The two-clock handshake runs are bounded
-  at 48 steps, which reach the bound after the start reset only at clock ratios up to about 1.2.
-- Formal time limit: a formal run has 1,800 s of wall clock. With the former 900 s, on two
-  cores shared with other work (load average 23 to 35), bn_ord two_clock, order and
-  stopped_clock reached the limit in one CI run, and passed when run again with
-  `FORMAL_TIMEOUT=2700`. In the last CI run on eight cores beside a layout, two_clock took 812 s.
+  invariants are proved at the smallest queues. The completion lane's run (bound_cpl of
+  `make formal-deep`) checks its share of the bound up to cycle 64 after the link goes down,
+  but was stopped after 5,400 s before deciding the empty lane at cycle 65, and the posted and
+  non-posted lane's run (bound_pn) gave no verdict on its first checked cycle in 83 minutes.
+  Both ran on the RTL before the non-posted slot release of the refusal path. bn_npt's
+  delivery bound is checked in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and
+  Cpl order, loss and duplication are bounded at 52 steps, where no data pointer, crossing
+  count or the posted sequence number wraps, and the deep two-clock runs of `make formal-deep`
+  (150 steps, 512-bit bus) have not been run to their end. The bn_ord proofs use 2 non-posted
+  and 2 completion header slots, below the parameter table's minimum. The two-clock handshake
+  runs are bounded at 48 steps, which reach the bound after the start reset only at clock
+  ratios up to about 1.2.
+- Formal time limit: a formal run is stopped at 1,800 CPU-seconds (FORMAL_TIMEOUT), counted
+  over all of its processes, or at four times that in wall clock. Under the former limit of
+  1,800 s of wall clock, on four cores shared with other work (load average 21 to 35), seven
+  runs reached it in one CI run with about a twentieth of a core each (bn_ord two_clock,
+  stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, bn_ord_drain
+  queues). Under the CPU limit, on two cores shared with the same work, bn_ord two_clock passed
+  in 2,149 s of wall clock and 440 CPU-seconds (`.ci/run`).
 - Mutants: no row survives since m03, m15 and m25 left the table with the logic they sat on,
   and both waivers are used by m20 and m21. Only the rows in the files changed with them were
-  run again, and the whole table has not been run in one `make mutants` since m29, m11 and m12
-  were replaced, so CI still runs only the bn_npt share.
-- CI time: with the whole mutant table, CI needs about 5,100 CPU-seconds, at least 42 minutes on
-  two cores, over the half hour. The four coverage builds of the test step (732 CPU-seconds)
-  and the mutant builds that change a generated header (80 to 250 CPU-seconds each) are the
-  largest shares. The CI of the default `mutants-npt` share took 776 s and 4,339 CPU-seconds
-  on eight otherwise idle cores, which is at least 36 minutes on two cores. It has not been run
-  on two cores.
+  run again, and the whole table, which CI now runs, has not been run in one `make mutants`
+  since they left. Its last run, in `.ci/run` before they left, gave 25 killed, 3 survived and
+  2 waived.
+- CI time: the last complete CI run with the whole mutant table, before the cuts of the mutant
+  builds, took 3,489 CPU-seconds with seven formal runs cut short (1,177 lint and test, 1,722
+  mutants, 574 formal, 16 coverage and elab). In a later run on two cores the formal step took
+  1,816 CPU-seconds, so CI needs about 4,700 CPU-seconds, 39 minutes on two cores of its own,
+  over the half hour, and the macro build adds one more top-level build and its runs. The bn_npt
+  mutant builds now come from the cache of `make test` (151 CPU-seconds of priming in that
+  run), and the top-level mutant builds compile each C++ file alone and leave out the data-flow
+  optimization, which renamed temporaries in the model header for m01, so that every file was
+  compiled again. Run alone, m01 then took 25 CPU-seconds instead of 59 and m33 38 instead of
+  43, while the first top-level build of the cache costs about twice as much (`dv/mutants/run.sh
+  <id>`). Neither saving has been measured in a complete CI run, and CI has not been run
+  to its end on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of an earlier reduced top netlist
   (counted before the last reset changes and not counted again) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
