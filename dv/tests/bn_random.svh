@@ -66,6 +66,7 @@
   int unsigned rnd_cycles;
   rnd_cpl_t rnd_cpls[2][$];
   int unsigned rnd_busy[2][int unsigned];
+  int unsigned rnd_write_tag[2];
   int unsigned rnd_next_tag[2];
   int unsigned rnd_sent[2][string];
   int unsigned rnd_gap_max[2];
@@ -210,11 +211,14 @@
     return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer read" : "register read");
   endfunction
 
+  // Give each register write its own tag, so that the error reports of two writes to the same
+  // register can be told apart when an event leaves one of them two outcomes
   function bn_pred rnd_reg_write(int x, logic [12:0] offset, logic [31:0] data[$]);
     bn_tlp tlp;
     tlp = new();
-    tlp.make_request(1'b1, BAR0 + off(int'(offset)), 4 * data.size(), env_t::SHARED_RID, 10'd0,
-                     BAR_0);
+    rnd_write_tag[x] = (rnd_write_tag[x] + 1) % 256;
+    tlp.make_request(1'b1, BAR0 + off(int'(offset)), 4 * data.size(), env_t::SHARED_RID,
+                     10'(rnd_write_tag[x]), BAR_0);
     foreach (data[i]) for (int b = 0; b < 4; b++) tlp.payload.push_back(data[i][8*b+:8]);
     return rnd_send(x, tlp, offset >= REG_PEER_BASE ? "peer write" : "register write");
   endfunction
@@ -592,6 +596,11 @@
       end
       for (int c = 0; c < 3; c++) env.ctrl[s].tx_ready_pct[c] = rnd_pick('{100, 100, 80, 50, 25});
       if ($urandom_range(7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
+
+      // Pulse one channel's ready for single cycles now and then
+      env.ctrl[s].tx_ready_period = '{0, 0, 0};
+      if ($urandom_range(5) == 0)
+        env.ctrl[s].tx_ready_period[$urandom_range(2)] = rnd_pick('{2, 3, 5, 8});
       env.ctrl[s].cred_delay = rnd_pick('{4, 20, 60, 150, 300});
       env.ctrl[s].msix_ready_pct = rnd_pick('{100, 60, 20});
       env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_pick('{100, 100, 60, 10});
@@ -604,6 +613,7 @@
   // Readies high and credits flowing, so that a reset handshake ends within its bound
   function void rnd_calm(int s);
     env.ctrl[s].tx_ready_pct = '{100, 100, 100};
+    env.ctrl[s].tx_ready_period = '{0, 0, 0};
     env.ctrl[s].cred_delay = 20;
     env.ctrl[s].msix_ready_pct = 100;
     env.ctrl[s].err_ready_pct = 100;
@@ -651,6 +661,7 @@
     int unsigned at;
     int unsigned stray_at;
     int unsigned remaining;
+    int unsigned key;
     logic [15:0] completer;
     bit ro;
     period = env.ctrl[s].period_ns;
@@ -688,6 +699,11 @@
     end
     if (!env.model.read_by_tag[s].exists(tag)) return;
     original = env.model.read_by_tag[s][tag];
+
+    // A read that leaves here was forwarded, even where an event left it two outcomes, so a
+    // reset of this side can lose it
+    key = rnd_key(hdr_req_id(original.hdr), hdr_req_tag(original.hdr));
+    if (rnd_busy[1-s].exists(key)) rnd_busy[1-s][key] = 1;
     completer = $urandom_range(2) == 0 ? env.host_rid(s, $urandom_range(3)) : env.completer_id[s];
     ro = $urandom_range(9) == 0;
     foreach (parts[i]) begin
@@ -796,6 +812,15 @@
   function void rnd_emit(int s, rnd_cpl_t item);
     bn_pred pred;
     if (item.kind == RND_UNEXP) begin
+      // Hold back a stray completion until a reset side has taken its configuration. It
+      // would queue behind the counter clear and be counted after the count restarts.
+      if (rnd_short_timeout[s]) begin
+        rnd_note(s, "completion withheld");
+        return;
+      end
+      if (rnd_trace)
+        say($sformatf("emit unexpected at side %0d tag %0d: %s", s, item.bridge_tag,
+                      item.tlp.describe()));
       pred = new();
       pred.ingress = s;
       pred.request = item.tlp;
@@ -1510,6 +1535,7 @@
       rnd_err_base[v][k] = env.sb.err_events[v][k];
       rnd_slack[v][k] = 0;
     end
+    if (rnd_trace) say($sformatf("error counts of side %0d start again", v));
     while (env.model.quarantine_state(o) != QUARANTINE_OFF) cycles(1, o);
 
     // Let v take its configuration before the traffic resumes, so that no peer write from o

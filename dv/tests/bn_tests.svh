@@ -106,6 +106,7 @@ class bn_tests #(
       "stopped_reset": test_stopped_reset();
       "stopped_handshake": test_stopped_handshake();
       "refusal_window": test_refusal_window();
+      "refusal_window_ba": test_refusal_window_ba();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
