@@ -1070,48 +1070,21 @@ apart fails the target.
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
-make mutants-npt    The seven bn_npt rows (test-npt)      5 killed, 2 waived as equivalent
-make mutants        All 30 rows, before m29, m11 and m12  22 killed, 6 survived, 2 waived
-                    were replaced
-make mutants        All 30 rows, with m32 in place of     Stopped after the unmutated runs passed and 8 rows: m01,
-                    m29, on the RTL before the reset      m02, m04, m05, m06, m07 and m09 killed, m03 survived
-                    cleanup
-dv/mutants/run.sh   Every row but m20 and m21, one at a   The unmutated runs passed. 25 killed (m32 by reg_upper,
-                    time, on the present RTL              m33 by the sweep, m34 by ido_held), m03, m15 and m25
-                                                          survived
+make mutants        All 27 rows, in ``.ci/run`` on the    The unmutated runs passed. 25 killed, 0 survived, m20 and
+                    present RTL                           m21 waived
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
-make mutants        All 30 rows in one CI run, on the     The unmutated runs passed in make test. 25 killed, m03,
-                    RTL before the macro mapping          m15 and m25 survived, m20 and m21 waived
 =================== ===================================== ==========================================================
 
-Three rows survive, and neither waiver is free for them:
-
-===== ==================== ===================================================================================
-Row   File                 Reason
-===== ==================== ===================================================================================
-m03   bn_rx.sv             Reset value of a flag read only together with a valid set in the same cycle. A SymbiYosys miter proves the outputs equal
-m15   bn_credit.sv         A non-posted take never carries data, proved on bn_tx_arb, so the non-posted data count never moves
-m25   bn_tx.sv             Cannot be reached from the ports, see below
-===== ==================== ===================================================================================
-
-The miters of m03 and m15 reset only in the first cycle and leave reset, the
-run state and every input free afterwards, so resets in mid-traffic and the
-held-reset handshake are inside the proofs. Each has a negative control that
-fails. They were run outside the repository and are not a make target.
-
-The flag of m03 qualifies a valid, and control state stays reset, so its reset
-is kept. The counter of m15 could go, but bn_credit's own outputs would change,
-and the two designs are equal only at the top, where eqy has not been run.
-
-m25 sets cpl_dropping in the first cycle of a link down when a completion has
-started on the transmit port and bn_tx's completion holding buffer is empty.
-The holding buffer keeps each beat until the port takes it, and the
-completion read half of bn_ord loads every beat after the first in the cycle
-its output register frees, so the buffer is never empty in the middle of a
-completion. A count of such cycles, added to a copy of bn_tx, stayed at zero
-in 24 traffic patterns (completions split at 64 to 512 bytes, completion ready
-at 25 to 100%, with and without writes toward the same side) and in the first
-34 to 48 us of random seeds 101 to 103. The copy is not kept.
+m03, m15 and m25 left the table with the logic they sat on. The non-posted
+data credit count of ``bn_credit`` (m15) could not move, because every
+non-posted request the bridge sends is a read without data. The completion
+drop flag that ``bn_tx`` set on a link down with no completion beat held (m25)
+could not be reached, because the completion holding buffer keeps each beat
+until the port takes it, and the assertion ``a_cpl_open_held`` now checks that
+state in every top-level run. The completion forward flag of ``bn_rx`` (m03) is
+read only with the landed valid, and the first beat that lands after reset
+writes it in the same cycle as it raises that valid, so its reset value can
+never be seen and the flag joined the unreset first-beat fields.
 
 CI runs the whole table through ``make ci-mutants`` (CI_MUTANTS in
 ``dv/mutants/mutants.mk``), so a surviving row fails CI. ``CI_MUTANTS=mutants-npt``
@@ -1148,60 +1121,22 @@ The steps share work where a check allows it:
 Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
-The last complete measurement, ``CI_MUTANTS=mutants .ci/run`` in a clean clone
-with an empty HOME before these changes, was held to four cores at nice 10 on a
-machine whose other work kept a load average of 21 to 35. The wall times are
-therefore stretched, and only the CPU times carry over to a machine of your
-own.
+The last complete measurement, ``.ci/run`` in a clean clone of the present
+tree with an empty HOME, was held to four cores while a layout ran on the
+other four. It passed in 1,147 s and 4,394 CPU-seconds, so it needs at least 37
+minutes on two cores of its own, over the half hour that CI aims at. It has not
+been run to its end on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  2,826    1,177   369, 66 and 95 passed, 0 failed
-coverage    8        1       Lines 1,126 of 1,147, branches 2,357 of 2,382, 25 of 25 cover points
-mutants     3,588    1,722   25 killed, 3 survived (m03, m15, m25), 2 waived, so the step failed
-elab        499      15      Passed
-formal      6,337    574     15 passed, 1 known issue, 7 stopped at the former 1,800 s wall-clock limit
-whole run   6,836    3,489   Failed (mutants and formal)
+lint, test  765      1,571   369, 70 and 111 passed, 0 failed
+coverage    2        1       Lines 1,152 of 1,172, branches 2,389 of 2,412, 25 of 25 cover points
+mutants     380      1,384   25 killed, 0 survived, 2 waived
+elab        19       18      Passed
+formal      642      1,418   23 passed, 0 failed
+whole run   1,147    4,394   Passed
 =========== ======== ======= ======================================================================
 
-The seven formal runs that reached the wall-clock limit (bn_ord two_clock,
-stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, and
-bn_ord_drain queues) got about a twentieth of a core under that load, so the
-formal CPU time above is low. In a later ``.ci/run`` of the present tree on two
-cores (``taskset -c 6-7``, nice 10, load average 15 to 24), the formal step
-passed under the CPU limit with 22 runs passed and 1 known issue, in 3,521 s
-and 1,816 CPU-seconds: bn_ord two_clock 440 (in 2,149 s of wall clock),
-bn_ord_hold one_clock 322 and single 195, bn_ord_drain queues 151, bn_ord
-stopped_clock 143 and one_clock 119, and 446 for the other 17. With that
-formal step the run above needs about 4,700 CPU-seconds, 39 minutes of two
-cores of its own.
-
-In the test step, the four top-level builds took 491 CPU-seconds (156 default,
-149 large, 120 small, 66 plain) and the 63 top-level simulations 348, of which
-the 12 random seeds took 255. Lint, the register test, the reference check and
-the four bn_npt unit builds and runs took the other 338. In the mutant step,
-compiling the unmutated trees for the cache took 280 CPU-seconds (151 of them
-for the bn_npt unit builds, which now come from the cache of ``make test``). Most
-rows took 9 to 49 CPU-seconds. Six top-level rows took 59 to 148 (m01, m23,
-m32, m26, m05 and m30), and m01, the one examined, compiled every C++ group
-again because it renamed data-flow temporaries in the model header. The waived
-m20 took 177, because it runs all four bn_npt builds to the end.
-
-The present tree has not been measured in a complete CI run. Its bn_npt
-mutant builds find their objects in the cache of ``make test``: the tags8
-build of ``make -f dv/unit/npt/npt.mk`` took 48 CPU-seconds in one tree and 4
-in a copy of it that shared the cache. Without the data-flow optimization m01
-changes no header and four of the 81 C++ files of the small build, where with
-it the row renamed temporaries in the model header. Run alone with
-``dv/mutants/run.sh <id>`` after m02 had filled the cache, m01 took 25
-CPU-seconds and m33 38 with the present flags, against 49 and 53 with the C++
-files compiled in Verilator's two groups. The first build with every file
-compiled alone costs about twice as much (m02 with its full build took 181
-CPU-seconds against 88), so each of the two top-level builds that fill the
-cache costs about 90 CPU-seconds more, which the 23 top-level rows repay if
-they save about 8 CPU-seconds each. The five rows that cost most in the run above have not been
-run with the present flags. The macro build adds a fifth top-level build, its nine runs and a
-fourth lint configuration. CI therefore still needs more than half an hour of
-two cores, and the largest shares left are the five top-level builds at -O1,
-the formal step and the top-level simulations.
+The largest shares left are the five top-level builds, the formal step and the
+top-level simulations.

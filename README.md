@@ -107,20 +107,19 @@ targets are the requirements' figures.
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, five builds (the macro build among them), with 14 random seeds | all pass | 106 passed, 0 failed | `make test` (test-top) |
-| Random test, 4 more seeds (1000 to 1003) | all pass | 4 passed, 0 failed, on the testbench before the merge of the stopped-clock reset test | `make test-random SEEDS=4` |
-| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window, 24 rounds, up to 3 x NP_DEPTH reads) | every read gets one completion, nothing hangs | passed, 722 TLPs and reports matched, 481 checks, 0 scoreboard errors | `make test` (refusal) |
+| Top-level tests, five builds (the macro build among them), with 14 random seeds | all pass | 111 passed, 0 failed | `make test` (test-top) |
+| Random test, 67 more seeds (1000 to 1044 on the default build with equal clocks and either clock 25% slower, 1100 to 1109 small and 1200 to 1207 large with the clocks 0.5% apart) | all pass | all passed after three testbench fixes, on the RTL before the refusal slot change and the handshake change, not run again since | `make test-random` |
+| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, up to 3 x NP_DEPTH reads, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting, 481 checks each at NP_DEPTH 8. At NP_DEPTH 32, 1,633 checks each, on the RTL before the refusal slot change | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | passed on the default and small builds, 121 checks each, 0 scoreboard errors | `make test` (stopped_reset) |
 | One side's clock stopped 0 to 15 edges into a held-reset handshake through a whole reset of the other side, both sides, 32 rounds (stopped_handshake) | as the specification states, handshake within its bound | passed on the default build, 289 checks, 0 assertion failures. On the RTL before the catch wait it failed in 2 rounds (a_hold_bound) | `make test` (stopped_handshake) |
-| bn_npt unit tests | all pass | 66 passed, 0 failed | `make test` (test-npt) |
+| bn_npt unit tests | all pass | 70 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.2% of lines (1,126 of 1,147), 99.0% of branches (2,357 of 2,382), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | As a whole before the last merge of main: 20 passed and 3 failed, because bn_ord one_clock and bn_ord_drain queues and long named an array path that main has since corrected. On the merged RTL, bn_ord one_clock, bn_ord_drain queues and bn_ord_hold stopped_clock were run again alone and passed, and the other runs were not repeated. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.3% of lines (1,152 of 1,172), 99.0% of branches (2,389 of 2,412), 25 of 25 cover points hit | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 23 passed, none failing. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
-| Mutants, bn_npt share | every mutant killed or waived | 5 killed, 2 waived as equivalent | `make mutants-npt` |
-| Mutants, all 27, one row at a time | every mutant killed or waived | 25 killed, 2 waived (m20, m21), none surviving. m07, m13, m16, m17, m22, m24 and m31 were run on this RTL and the other rows on the RTL before the last handshake change. m03, m15 and m25 left the table with the logic they sat on | `dv/mutants/run.sh <id>` |
+| Mutants, all 27 rows | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | 3,489 CPU-seconds and 114 minutes on four cores shared with other work (load average 21 to 35), before the cuts of the mutant builds, failed on the 3 surviving mutants and on seven formal runs stopped at the former 1,800 s wall-clock limit. About 4,700 CPU-seconds with the complete formal step of a later two-core run (1,816 CPU-seconds), 39 minutes on two cores of its own. Not yet run to its end on two cores | `CI_MUTANTS=mutants .ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,147 s on four cores (a layout held the other four), 4,394 CPU-seconds: simulation lane 2,956 (lint and test 1,571, mutants 1,384), proof lane 1,437 (formal 1,418). So at least 37 minutes on two cores, over the target. Not run on two cores to its end | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 384,413 cells, 62,958 flops, 24 SRAM macros and 32 register file macros, worst setup slack +550.4 ps at the slow corner before placement, 465 crossing endpoints each way all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 183,523 cells, 32,916 flops, 32 SRAM macros and 8 register file macros, worst setup slack +593.9 ps at the slow corner before placement, 464 crossing endpoints each way all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 585 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,099 posted and 4,751 completion cycles stalled inside a TLP | `make gl-test` |
@@ -252,23 +251,9 @@ not passed on every unit.
   stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, bn_ord_drain
   queues). Under the CPU limit, on two cores shared with the same work, bn_ord two_clock passed
   in 2,149 s of wall clock and 440 CPU-seconds (`.ci/run`).
-- Mutants: no row survives since m03, m15 and m25 left the table with the logic they sat on,
-  and both waivers are used by m20 and m21. Only the rows in the files changed with them were
-  run again, and the whole table, which CI now runs, has not been run in one `make mutants`
-  since they left. Its last run, in `.ci/run` before they left, gave 25 killed, 3 survived and
-  2 waived.
-- CI time: the last complete CI run with the whole mutant table, before the cuts of the mutant
-  builds, took 3,489 CPU-seconds with seven formal runs cut short (1,177 lint and test, 1,722
-  mutants, 574 formal, 16 coverage and elab). In a later run on two cores the formal step took
-  1,816 CPU-seconds, so CI needs about 4,700 CPU-seconds, 39 minutes on two cores of its own,
-  over the half hour, and the macro build adds one more top-level build and its runs. The bn_npt
-  mutant builds now come from the cache of `make test` (151 CPU-seconds of priming in that
-  run), and the top-level mutant builds compile each C++ file alone and leave out the data-flow
-  optimization, which renamed temporaries in the model header for m01, so that every file was
-  compiled again. Run alone, m01 then took 25 CPU-seconds instead of 59 and m33 38 instead of
-  43, while the first top-level build of the cache costs about twice as much (`dv/mutants/run.sh
-  <id>`). Neither saving has been measured in a complete CI run, and CI has not been run
-  to its end on two cores.
+- CI time: `.ci/run` with the whole mutant table used 4,394 CPU-seconds (lint and test 1,571,
+  mutants 1,384, formal 1,418), so it needs at least 37 minutes on two cores of its own, over
+  the half hour. It has not been run to its end on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of an earlier reduced top netlist
   (counted before the last reset changes and not counted again) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
