@@ -133,8 +133,9 @@ Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), who
 are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
 theirs from a register on the egress clock, because its holding buffers capture them on
 clk_egr, whose tree a unit laid out alone builds apart from clk's. The flow here routes about
-30,000 cells an hour, and detailed routing took 7 to 12 GB for every unit run so far except
-bn_ord, so at most one detailed route runs at a time beside other work. Every figure in the
+30,000 cells an hour, and detailed routing took 7 to 15 GB for every unit run so far (14.7 GB
+for bn_tx) except bn_ord, which passed 17.6 GB, so at most one detailed route runs at a time
+beside other work. Every figure in the
 table comes from `make pnr SYN_DESIGN=<unit>` (with `TOP_PARAMS` for a reduced size), read by
 its `make pnr-check` where the run finished and from the flow's stage reports where it did not.
 
@@ -149,7 +150,7 @@ none may carry a hold check.
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +882.6 ps, +96.5 ps | +1,004.9 ps, +11.8 ps |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +789.6 ps, +10.1 ps | +1,350.0 ps, +29.1 ps |
 | bn_rx, full size | 5,788 | passed: every net routed, 0 DRC violations | +512.7 ps, +37.2 ps | +827.1 ps, +29.2 ps |
-| bn_tx, full size | 40,988 | not finished: clock tree synthesis and global routing passed again (0 overflow), and its detailed route had not finished when this table was written | +180.8 ps, at least +25.7 ps after global routing | at least +180.8 ps, +25.7 ps after global routing |
+| bn_tx, full size | 40,988 | passed: every net routed, 0 DRC violations | +207.0 ps, +38.2 ps | +694.1 ps, +24.8 ps |
 | bn_regs, full size | 36,294 | not finished: detailed routing stopped at 20% of its first pass for lack of time | +545.1 ps, +40.7 ps after global routing | not read |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 22,856 | failed by 0.9 ps: every net routed and 0 DRC violations, but three err outputs miss hold at the fast corner against the 5% hold budget it ran with | +206.5 ps, +95.9 ps | +707.6 ps, −0.9 ps (total −2.2 ps) |
 | bn_ord, full size, 16 macros | 49,340 (8,912 flops) | not finished: clock tree synthesis and global routing passed (53,893 cells, 0 overflow), and detailed routing ran out of memory at 17.6 GB in its first pass | +157.4 ps, at least +16.3 ps after global routing | at least +157.4 ps, +16.3 ps after global routing |
@@ -158,8 +159,7 @@ bn_tx failed clock tree synthesis three times before the egress budgets, each ti
 resizer reached its buffer limit repairing hold: against budgets from the ideal clock edge,
 against 5% hold budgets, and against the present 1% budgets taken from a clk register, where
 5,263 endpoints of the holding buffers missed hold by up to 92 ps. With the egress budgets it
-needed 134 hold buffers. Its one detailed route, in an earlier run, was killed when the machine
-ran out of memory. bn_xlat and bn_regs ran with port budgets taken from the ideal clock edge and
+needed 134 hold buffers, and its detailed route took 57 minutes on four threads and 14.7 GB. bn_xlat and bn_regs ran with port budgets taken from the ideal clock edge and
 hold budgets of 5% of the period, which are stricter for hold and looser for input setup than
 the present ones. bn_pm and bn_npt took their budgets from the clock at one of their registers
 with 5% hold budgets, and bn_rx ran with the present constraints from clock tree synthesis on.
@@ -220,9 +220,9 @@ the same targets on the RTL before the last bn_npt, bn_pm and handshake fixes.
 Each line gives the open item and its reason. The block is not a release, because layout has
 not passed on every unit.
 
-- Layout: bn_pm, bn_xlat and bn_rx pass at full size. bn_tx passed global routing, but its
-  detailed route had not finished when this was written, and bn_regs stopped in detailed
-  routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps at three err
+- Layout: bn_pm, bn_xlat, bn_rx and bn_tx pass at full size, bn_tx on the RTL before the
+  removal of the non-posted data credit and of a completion drop flag (not run again).
+  bn_regs stopped in detailed routing. bn_npt at a reduced size routed cleanly but missed hold by 0.9 ps at three err
   outputs at the fast corner, against the 5% output hold budget of the constraints it started
   with. The present constraints owe 1% there, and bn_npt has not been run again with them. bn_ord at full size passed clock tree synthesis
   and global routing with +157.4 ps setup and +16.3 ps hold, but its detailed route grew past
