@@ -109,7 +109,8 @@ targets are the requirements' figures.
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
 | Top-level tests, five builds (the macro build among them), with 14 random seeds | all pass | 111 passed, 0 failed | `make test` (test-top) |
 | Random test, 67 more seeds (1000 to 1044 on the default build with equal clocks and either clock 25% slower, 1100 to 1109 small and 1200 to 1207 large with the clocks 0.5% apart) | all pass | all passed after three testbench fixes, on the RTL before the refusal slot change and the handshake change, not run again since | `make test-random` |
-| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, up to 3 x NP_DEPTH reads, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting, 481 checks each at NP_DEPTH 8. At NP_DEPTH 32, 1,633 checks each, on the RTL before the refusal slot change | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
+| Random test, 20 more seeds (3000 to 3019) on the default build, present RTL | all pass | 20 passed, 0 failed | `make test-random SEEDS=20 SEED_FIRST=3000` |
+| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, up to 3 x NP_DEPTH reads, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting, 481 checks each at NP_DEPTH 8. Passed at NP_DEPTH 32 in both directions at every clock setting | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | One side's clock stopped through a whole reset of the other side, under traffic both ways, both sides, between TLPs and inside one (stopped_reset) | as the specification states | passed on the default and small builds, 121 checks each, 0 scoreboard errors | `make test` (stopped_reset) |
 | One side's clock stopped 0 to 15 edges into a held-reset handshake through a whole reset of the other side, both sides, 32 rounds (stopped_handshake) | as the specification states, handshake within its bound | passed on the default build, 289 checks, 0 assertion failures. On the RTL before the catch wait it failed in 2 rounds (a_hold_bound) | `make test` (stopped_handshake) |
 | bn_npt unit tests | all pass | 70 passed, 0 failed | `make test` (test-npt) |
