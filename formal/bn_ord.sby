@@ -57,4 +57,5 @@ prep -top bn_ord_fv
 files.f bn_ord.f
 bn_ord_fv.sv
 bn_fv_clocks.svh
+bn_fv_rst_catch.svh
 rtl ../rtl

@@ -86,27 +86,7 @@ module bn_ord_fv
   assign wr_rst = (wr_start_q != 2'd3) || (HOLD && any_wr_reset);
   assign rd_rst = (rd_start_q != 2'd3) || (HOLD && any_rd_reset);
 
-  // Catch each half's reset in the other clock, as bn_top does
-  logic wr_rst_in_rd;
-  logic rd_rst_in_wr;
-  logic wr_rst_held;
-  logic rd_rst_held;
-
-  bn_rst_catch u_catch_rd_rst (
-      .clk          (wr_clk),
-      .rst          (wr_rst),
-      .peer_rst     (rd_rst),
-      .peer_rst_seen(rd_rst_in_wr),
-      .peer_rst_held(rd_rst_held)
-  );
-
-  bn_rst_catch u_catch_wr_rst (
-      .clk          (rd_clk),
-      .rst          (rd_rst),
-      .peer_rst     (wr_rst),
-      .peer_rst_seen(wr_rst_in_rd),
-      .peer_rst_held(wr_rst_held)
-  );
+  `include "bn_fv_rst_catch.svh"
 
   // Interfaces
   bn_cfg_if #(

@@ -69,6 +69,7 @@ formalff -clk2ff w:step_clk %co1 c:* %i
 [files]
 bn_ord_hold_fv.sv
 bn_fv_clocks.svh
+bn_fv_rst_catch.svh
 rtl/bn_ord_hold.sv ../rtl/bn_ord_hold.sv
 rtl/bn_sync.sv ../rtl/bn_sync.sv
 rtl/bn_rst_sync.sv ../rtl/bn_rst_sync.sv
