@@ -143,15 +143,18 @@ module bn_tx_arb
     return (src == SRC_GEN) ? 2'(SRC_CPL) : 2'(src);
   endfunction
 
+  function automatic logic hdr_fits(input logic [CRED_HDR_W-1:0] hdr_avail,
+                                    input logic [PEND_W-1:0] hdr_busy);
+    return {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_busy);
+  endfunction
+
   function automatic logic credits_fit(
       input logic [CRED_HDR_W-1:0] hdr_avail, input logic [CRED_DATA_W-1:0] data_avail,
       input logic [PEND_W-1:0] hdr_busy, input logic [PEND_W-1:0] data_busy,
       input logic [NEED_W-1:0] need);
-    logic hdr_fit;
     logic data_fit;
-    hdr_fit  = {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_busy);
     data_fit = {1'b0, data_avail} >= (CRED_DATA_W + 1)'(data_busy) + (CRED_DATA_W + 1)'(need);
-    return hdr_fit && data_fit;
+    return hdr_fits(hdr_avail, hdr_busy) && data_fit;
   endfunction
 
   // Register the port readies and the link state for the arbiter
@@ -220,7 +223,7 @@ module bn_tx_arb
   assign credit_ok[SRC_P] = credits_fit(
       ph_avail, pd_avail, busy_hdr[CLS_P], busy_data[CLS_P], cand[SRC_P].need
   );
-  assign credit_ok[SRC_NP] = {1'b0, nph_avail} > (CRED_HDR_W + 1)'(busy_hdr[CLS_NP]);
+  assign credit_ok[SRC_NP] = hdr_fits(nph_avail, busy_hdr[CLS_NP]);
   assign credit_ok[SRC_CPL] = credits_fit(
       cplh_avail, cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_CPL].need
   );
