@@ -1121,20 +1121,20 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME, was held to four cores while a layout ran on the
-other four. It passed in 1,147 s and 4,394 CPU-seconds, so it needs at least 37
-minutes on two cores of its own, over the half hour that CI aims at. It has not
-been run to its end on two cores.
+tree with an empty HOME on eight otherwise idle cores, passed in 556 s and
+3,740 CPU-seconds, so it needs at least 32 minutes on two cores of its own,
+over the half hour that CI aims at. It has not been run to its end on two
+cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  765      1,571   369, 70 and 111 passed, 0 failed
-coverage    2        1       Lines 1,152 of 1,172, branches 2,389 of 2,412, 25 of 25 cover points
-mutants     380      1,384   25 killed, 0 survived, 2 waived
-elab        19       18      Passed
-formal      642      1,418   23 passed, 0 failed
-whole run   1,147    4,394   Passed
+lint, test  304      1,448   369, 70 and 111 passed, 0 failed
+coverage    1        1       Lines 1,153 of 1,173, branches 2,389 of 2,412, 25 of 25 cover points
+mutants     251      1,268   25 killed, 0 survived, 2 waived
+elab        14       14      Passed
+formal      393      1,009   23 passed, 0 failed
+whole run   556      3,740   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the five top-level builds, the formal step and the

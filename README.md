@@ -115,12 +115,12 @@ targets are the requirements' figures.
 | One side's clock stopped 0 to 15 edges into a held-reset handshake through a whole reset of the other side, both sides, 32 rounds (stopped_handshake) | as the specification states, handshake within its bound | passed on the default build, 289 checks, 0 assertion failures. On the RTL before the catch wait it failed in 2 rounds (a_hold_bound) | `make test` (stopped_handshake) |
 | bn_npt unit tests | all pass | 70 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.3% of lines (1,152 of 1,172), 99.0% of branches (2,389 of 2,412), 25 of 25 cover points hit | `make coverage` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 98.3% of lines (1,153 of 1,173), 99.0% of branches (2,389 of 2,412), 25 of 25 cover points hit | `make coverage` |
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 23 passed, none failing. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean, 4 fix-disabled runs find their counterexamples | `make model` |
 | Mutants, all 27 rows | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent (1,421 partitions each), the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,147 s on four cores (a layout held the other four), 4,394 CPU-seconds: simulation lane 2,956 (lint and test 1,571, mutants 1,384), proof lane 1,437 (formal 1,418). So at least 37 minutes on two cores, over the target. Not run on two cores to its end | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 556 s on eight otherwise idle cores, 3,740 CPU-seconds: simulation lane 2,717 (lint and test 1,448, mutants 1,268), proof lane 1,023 (formal 1,009). So at least 32 minutes on two cores, over the target. Not run on two cores to its end | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz | 384,413 cells, 62,958 flops, 24 SRAM macros and 32 register file macros, worst setup slack +550.4 ps at the slow corner before placement, 465 crossing endpoints each way all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | every port with both delays, every crossing under its exception, no negative slack at 450 MHz | 183,523 cells, 32,916 flops, 32 SRAM macros and 8 register file macros, worst setup slack +593.9 ps at the slow corner before placement, 464 crossing endpoints each way all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 585 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,099 posted and 4,751 completion cycles stalled inside a TLP | `make gl-test` |
@@ -252,9 +252,9 @@ not passed on every unit.
   stopped_clock and one_clock, bn_ord_hold one_clock, single and two_clock, bn_ord_drain
   queues). Under the CPU limit, on two cores shared with the same work, bn_ord two_clock passed
   in 2,149 s of wall clock and 440 CPU-seconds (`.ci/run`).
-- CI time: `.ci/run` with the whole mutant table used 4,394 CPU-seconds (lint and test 1,571,
-  mutants 1,384, formal 1,418), so it needs at least 37 minutes on two cores of its own, over
-  the half hour. It has not been run to its end on two cores.
+- CI time: `.ci/run` with the whole mutant table used 3,740 CPU-seconds on eight idle cores
+  (lint and test 1,448, mutants 1,268, formal 1,009), so it needs at least 32 minutes on two
+  cores of its own, over the half hour. It has not been run to its end on two cores.
 - Gate-level X check: `make gl-xcheck` passes, but 1,902 flops of an earlier reduced top netlist
   (counted before the last reset changes and not counted again) sit in
   register arrays reset in a loop (the other tag fields and the drain queues of bn_npt, and
