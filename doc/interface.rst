@@ -137,7 +137,8 @@ Ports
 =====
 
 Ports are flat. Every port of side x is prefixed ``x_`` (``a_`` or ``b_``),
-and every port except ``x_rst_n`` is synchronous to ``x_clk``. DW_CNT_W is
+and every port except ``x_rst_n`` is synchronous to ``x_clk``. Each
+``x_clk`` runs at 360 to 455 MHz, independently of the other. DW_CNT_W is
 ``$clog2(DATA_W/32 + 1)``, which is 5 at the default width.
 
 Clock and reset
@@ -441,7 +442,8 @@ ERR_STATUS.OVERFLOW. Every event is counted whether or not it is reported.
 ``x_err_hdr`` is the header as received at the receive port. For a timeout it
 is the Completer Abort completion that the bridge synthesized, with the
 requester ID and tag as issued on the link (the issuing side's function ID
-and the bridge tag). Reads that time out on the same age tick are reported
+and the bridge tag). Its completer ID is 0, and its TC and attributes are the
+request's as received. Reads that time out on the same age tick are reported
 one per cycle, lowest bridge tag first. Posted TLPs dropped at egress are counted in
 CNT_PEER_DROP of the egress side and are not reported, because their header
 is no longer held there.
@@ -459,8 +461,9 @@ controller model in the testbench provides all of it.
 * Both controllers are configured with the same max payload size, because the
   bridge never splits a TLP.
 * Its transmit readies do not wait for the bridge's valids (Transmit port).
-* Its credit limits follow the PCIe rules, and it keeps ``x_clk`` running
-  while the link is down unless it also holds ``x_rst_n`` low.
+* Its credit limits follow the PCIe rules.
+* It keeps ``x_clk`` running in L0 and L1, and stops it only while it holds
+  ``x_rst_n`` low.
 * It discards a partial TLP on its transmit port when the link goes down.
 
 TLP handling
@@ -492,9 +495,9 @@ received the TLP.
    * - 1
      - Malformed: a TLP prefix, a type not allowed on its channel (on the
        Cpl channel only Cpl and CplD are allowed), payload dwords received
-       different from Length, a request crossing a 4 KB boundary, a 1-DW
-       request with a nonzero Last BE, or a multi-DW request with a zero
-       First or Last BE
+       different from Length, a memory read or write crossing a 4 KB
+       boundary, a 1-DW memory read or write with a nonzero Last BE, or a
+       multi-DW one with a zero First or Last BE
      - Dropped
      - Dropped, no completion
      - ERR_MALFORMED (also for a completion)
@@ -1020,7 +1023,10 @@ sources are pending, the order of their requests is free. Coalescing works
 per vector. When a request is taken, every pending source mapped to that
 vector is cleared by it, and every source mapped to that vector makes no new
 request for COALESCE cycles. Events in that time merge into one request made
-when the hold-off ends. With COALESCE at 0 there is no hold-off. A doorbell
+when the hold-off ends. With COALESCE at 0 there is no hold-off. A source
+pending when its VEC_MAP entry is rewritten makes its request on the old
+vector, the new one or both. A hold-off in progress ends by the COALESCE
+value of each cycle. A doorbell
 source that is pending when its DB_MASK bit is set makes no request until the
 bit is cleared.
 
@@ -1151,8 +1157,9 @@ Tags and buffer reservation
 
 A forwarded read from x is issued on y's link with a bridge tag. Each
 direction has NUM_TAGS tags in a first in, first out free list. When the
-quarantine that follows reset ends, the list holds tags 0 to NUM_TAGS - 1 in
-ascending order. A freed tag joins the tail, after its quarantine if it has
+quarantine that follows reset ends, the tags join the list one per cycle in
+ascending order, and a tag freed meanwhile joins it behind those already
+there. A freed tag joins the tail, after its quarantine if it has
 one, so a tag returns to use as late as possible.
 
 A read is selected only when it gets a tag and buffer space for the worst
@@ -1198,7 +1205,8 @@ quarantined tag and is dropped as unexpected. The bridge relies on time
 here. A completer that answers more than two timeout intervals after the
 request can meet a reused tag, so you must not use the bridge with one.
 
-After a reset of y, every tag of direction xy starts quarantined for 8 ticks
+After a reset of y, whatever the link state, power-up included, every tag of
+direction xy starts quarantined for 8 ticks
 of CPL_TIMEOUT_RESET cycles, whatever software writes to CPL_TIMEOUT in the
 meantime. During that time forwarded reads from x
 toward y are answered with UR at x's ingress (Classification, row 3).
@@ -1306,7 +1314,8 @@ path does. A refused read keeps its non-posted slot until its UR completion
 has left the tracker toward y, so the refusals held for y never outnumber
 NP_DEPTH and always have room. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
 CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
-reads down.
+reads down. Each value of ``x_link_state`` lasts at least 4 cycles of
+``x_clk``, and down lasts at least the local containment bound.
 
 Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
@@ -1410,8 +1419,8 @@ stages. The write half ignores headers with that mark, and the quiet period
 lets them drain before the first new admission, so a dropped TLP's header is
 never taken as the header of a later TLP.
 
-If the reset hit with x's link up, reads from y toward x's link also get UR
-until the post-reset quarantine of that direction ends.
+Reads from y toward x's link also get UR until the post-reset quarantine of
+that direction ends.
 
 Queue storage
 =============
@@ -1491,6 +1500,11 @@ Requests that meet
        one tick of the timeout, as long as the tag ends exactly once
    * - A completion and a link-down flush on one tag in one cycle
      - The completion is taken first, as for a timeout
+   * - A completion taken at y's receive port in the cycle before y's link
+       state reads down, or later
+     - It reaches the tag table 3 cycles after the port, after the flush.
+       It is dropped as unexpected (ERR_UNEXP_CPL at y), and the UR
+       completion of the flush covers its bytes
    * - Completions for link reads and for peer register reads into one
        completion queue
      - The order between the two producers is free. Each keeps its own order
