@@ -43,3 +43,18 @@ check -noinit -nolatches -assert
 
 # Find undriven nets that are used
 select -assert-none t:$anyseq %co w:* %i
+
+# Find synchronizers that sample logic
+# The frontend keeps each bn_sync chain as a memory named stage_q. Its data inputs are traced back
+# through the port buffers, and every cell found there must be a flop or an earlier stage of the
+# chain, because a gate can be sampled mid-glitch by the other clock. Ports are accepted, because
+# the controller drives its configuration space from its own registers. The offending cells and
+# their source lines are printed to the log.
+select -set sync_write t:$memwr_v2 r:MEMID=*.stage_q %i
+select -assert-min 4 @sync_write
+select -set sync_cone @sync_write %ci1:+$memwr_v2[DATA] %ci*:+$buf[A,Y]
+select -set sync_driver @sync_cone %ci1 @sync_cone %d c:* %i
+select -set sync_flop t:*dff* t:$memrd_v2 r:MEMID=*.stage_q %i %u
+select -assert-min 4 @sync_driver @sync_flop %i
+printattrs @sync_driver @sync_flop %d
+select -assert-none @sync_driver @sync_flop %d
