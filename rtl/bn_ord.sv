@@ -850,7 +850,8 @@ module bn_ord
   );
 
   // Count the read half only while it runs, because a held half has lost its queues and its
-  // published counts can be stale until the write half's own handshake clears them
-  assign rd_queued = (rd_run && (p_busy || np_busy || cpl_busy)) || wr_busy_rd;
+  // published counts can be stale until the write half's own handshake clears them. Ignore the
+  // write half while its reset is caught, because its flops are not reset until its clock runs.
+  assign rd_queued = (rd_run && (p_busy || np_busy || cpl_busy)) || (wr_busy_rd && !rd_peer_rst);
 
 endmodule

@@ -388,6 +388,12 @@ module bn_top
   logic b_rst_in_a;
   logic a_rst_held_in_b;
   logic b_rst_held_in_a;
+  logic ab_quarantine_sync;
+  logic ba_quarantine_sync;
+  logic ab_tags_busy_sync;
+  logic ba_tags_busy_sync;
+  logic ab_cpl_held_sync;
+  logic ba_cpl_held_sync;
   logic ab_quarantine_in_a;
   logic ba_quarantine_in_b;
   logic ab_tags_busy_in_a;
@@ -425,7 +431,7 @@ module bn_top
       .clk (a_clk),
       .rst (a_rst),
       .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_link_down_q}),
-      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_link_down_in_a})
+      .dout({ab_cpl_held_sync, ab_tags_busy_sync, ab_quarantine_sync, b_link_down_in_a})
   );
 
   bn_sync #(
@@ -435,7 +441,7 @@ module bn_top
       .clk (b_clk),
       .rst (b_rst),
       .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_link_down_q}),
-      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_link_down_in_b})
+      .dout({ba_cpl_held_sync, ba_tags_busy_sync, ba_quarantine_sync, a_link_down_in_b})
   );
 
   // Catch each side's reset in the other clock. A reset that starts and ends while
@@ -463,6 +469,17 @@ module bn_top
   // synchronizer could be sampled mid-glitch.
   assign a_down_in_b = a_rst_in_b || a_link_down_in_b;
   assign b_down_in_a = b_rst_in_a || b_link_down_in_a;
+
+  // Force the other side's status to its reset values while its reset is caught. Its flops hold
+  // no reset state until its clock has run. The mask and the status are both flops of this clock,
+  // so the busy terms change only at its edges.
+  assign ab_cpl_held_in_a = ab_cpl_held_sync && !b_rst_in_a;
+  assign ab_tags_busy_in_a = ab_tags_busy_sync && !b_rst_in_a;
+  assign ab_quarantine_in_a = ab_quarantine_sync || b_rst_in_a;
+
+  assign ba_cpl_held_in_b = ba_cpl_held_sync && !a_rst_in_b;
+  assign ba_tags_busy_in_b = ba_tags_busy_sync && !a_rst_in_b;
+  assign ba_quarantine_in_b = ba_quarantine_sync || a_rst_in_b;
 
   // Quasi-static configuration of the other side, changed by software only while idle
   assign a_peer_cfg_raw = {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
