@@ -67,15 +67,22 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   credit_tight:57:credit_tight cpl_glitch:58:cpl_glitch gen_burst:59:gen_burst \
   cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
   stopped_reset:63:stopped_reset $(DV_RUNS_REFUSAL) \
-  stopped_handshake:65:stopped_handshake
+  stopped_handshake:65:stopped_handshake hold_late_header:66:hold_late_header \
+  egress_bme_held:67:egress_bme_held
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
-  reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset
+  reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset \
+  timeout_at_port:68:timeout_at_port egress_requester_down:69:egress_requester_down
 DV_RUNS_large := $(DV_RUNS_SWEEP) tags:50:cpl_timeout+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge
 DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
   link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:64:refusal_window
+
+# The narrow build runs at DATA_W 128, where a write of the largest payload has 32 beats
+DV_CONFIGS += narrow
+DV_PARAMS_narrow := -GDATA_W=128 $(DV_FAST_TIMEOUT)
+DV_RUNS_narrow := posted:11:posted hold_late_header:66:hold_late_header
 
 # The macro build sets SYNTHESIS, so the ordering data arrays run as tiled fakeregfile
 # macros, the completion buffer as fakeram macros and the clock gates as ICG cells, each

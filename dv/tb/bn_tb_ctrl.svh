@@ -41,6 +41,12 @@ class bn_ctrl_model #(
   int unsigned rx_beat;
   bit rx_presenting;
 
+  // Idle cycles drawn between the beats of one TLP, none while the maximum is 0
+  int unsigned rx_beat_gap_min;
+  int unsigned rx_beat_gap_max;
+  int unsigned rx_beat_idle;
+  bit rx_beat_held;
+
   // Transmit ready policy per channel. A percentage of 0 holds ready low, and a nonzero
   // period raises it for one cycle in every period instead. Under any other policy ready
   // is low for at most tx_stall_max cycles in a row.
@@ -113,6 +119,10 @@ class bn_ctrl_model #(
     rx_taken = 0;
     rx_passed = 0;
     rx_presenting = 1'b0;
+    rx_beat_gap_min = 0;
+    rx_beat_gap_max = 0;
+    rx_beat_idle = 0;
+    rx_beat_held = 1'b0;
     foreach (tx_ready_pct[i]) begin
       tx_ready_pct[i] = 100;
       tx_ready_period[i] = 0;
@@ -204,6 +214,8 @@ class bn_ctrl_model #(
   // Give up the TLP being presented, as when this side is reset
   function void abort_rx();
     rx_presenting = 1'b0;
+    rx_beat_idle = 0;
+    rx_beat_held = 1'b0;
     vif.rx_p_valid   <= 1'b0;
     vif.rx_np_valid  <= 1'b0;
     vif.rx_cpl_valid <= 1'b0;
@@ -260,7 +272,7 @@ class bn_ctrl_model #(
 
   function void rx_step();
     // Retire a transferred beat
-    if (rx_presenting && rx_ready_of(rx_cur.cls())) begin
+    if (rx_presenting && !rx_beat_held && rx_ready_of(rx_cur.cls())) begin
       if (rx_beat == 0) begin
         bn_class_e taken_cls;
         taken_cls = rx_cur.cls();
@@ -274,6 +286,8 @@ class bn_ctrl_model #(
         rx_presenting = 1'b0;
         rx_taken++;
         rx_gap_left = (rx_gap_max == 0) ? 0 : $urandom_range(rx_gap_max);
+      end else if (rx_beat_gap_max != 0) begin
+        rx_beat_idle = $urandom_range(rx_beat_gap_max, rx_beat_gap_min);
       end
     end
 
@@ -324,7 +338,14 @@ class bn_ctrl_model #(
       end
     end
 
-    if (rx_presenting) begin
+    // Hold valid low between beats while a drawn gap lasts
+    rx_beat_held = rx_presenting && rx_beat_idle > 0;
+    if (rx_beat_held) begin
+      rx_beat_idle--;
+      vif.rx_p_valid <= 1'b0;
+      vif.rx_np_valid <= 1'b0;
+      vif.rx_cpl_valid <= 1'b0;
+    end else if (rx_presenting) begin
       rx_drive_beat();
     end else begin
       vif.rx_p_valid <= 1'b0;

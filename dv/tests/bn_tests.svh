@@ -107,6 +107,10 @@ class bn_tests #(
       "stopped_handshake": test_stopped_handshake();
       "refusal_window": test_refusal_window();
       "refusal_window_ba": test_refusal_window_ba();
+      "hold_late_header": test_hold_late_header();
+      "timeout_at_port": test_timeout_at_port();
+      "egress_bme_held": test_egress_bme_held();
+      "egress_requester_down": test_egress_requester_down();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -119,5 +123,6 @@ class bn_tests #(
   `include "bn_tests_reset.svh"
   `include "bn_tests_stopclk.svh"
   `include "bn_tests_refusal.svh"
+  `include "bn_tests_egress.svh"
   `include "bn_random.svh"
 endclass
