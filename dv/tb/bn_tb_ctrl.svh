@@ -42,10 +42,12 @@ class bn_ctrl_model #(
   bit rx_presenting;
 
   // Transmit ready policy per channel. A percentage of 0 holds ready low, and a nonzero
-  // period raises it for one cycle in every period instead. Under any other policy ready
-  // is low for at most tx_stall_max cycles in a row.
+  // period raises it for one cycle in every period instead, in the cycle whose count from
+  // the opening of the port equals the offset. Under any other policy ready is low for at
+  // most tx_stall_max cycles in a row.
   int unsigned tx_ready_pct[3];
   int unsigned tx_ready_period[3];
+  int unsigned tx_ready_offset[3];
   int unsigned tx_stall_max;
   int unsigned tx_phase[3];
   int unsigned tx_low_run[3];
@@ -71,6 +73,7 @@ class bn_ctrl_model #(
   int unsigned tx_last_cycle;
   int unsigned tx_cut;
   int unsigned tx_first[3];
+  logic [HDR_W-1:0] tx_first_hdr[3];
 
   // Transmit credits
   int unsigned cred_adv[CRED_KINDS];
@@ -116,7 +119,9 @@ class bn_ctrl_model #(
     foreach (tx_ready_pct[i]) begin
       tx_ready_pct[i] = 100;
       tx_ready_period[i] = 0;
+      tx_ready_offset[i] = 0;
       tx_phase[i] = 0;
+      tx_first_hdr[i] = '0;
       tx_low_run[i] = 0;
       tx_free_driven[i] = 1'b0;
       tx_low_seen[i] = 0;
@@ -368,6 +373,19 @@ class bn_ctrl_model #(
     cred_pending.push_back(entry);
   endfunction
 
+  // Phase count of the first open cycle, so that ready is high when the count reaches 0
+  function int unsigned phase_start(int c);
+    if (tx_ready_period[c] == 0) return 0;
+    return (tx_ready_period[c] - tx_ready_offset[c] % tx_ready_period[c]) % tx_ready_period[c];
+  endfunction
+
+  // Pulse a channel's ready from the next cycle on, or give it back to the percentage
+  function void set_ready_pulse(int c, int unsigned period, int unsigned offset = 0);
+    tx_ready_period[c] = period;
+    tx_ready_offset[c] = offset;
+    tx_phase[c] = phase_start(c);
+  endfunction
+
   // Decide one channel's next ready from its policy and the link alone. It never looks at
   // the bridge's valids, because the bridge presents a first beat only on a channel that
   // was ready in the cycle before, so a ready that waits for valid never rises.
@@ -376,7 +394,7 @@ class bn_ctrl_model #(
     tx_free_driven[c] = gate && (tx_ready_pct[c] != 0 || tx_ready_period[c] != 0);
     if (!gate) begin
       tx_low_run[c] = 0;
-      tx_phase[c]   = 0;
+      tx_phase[c]   = phase_start(c);
       return 1'b0;
     end
 
@@ -472,6 +490,7 @@ class bn_ctrl_model #(
           tx_cls = cls;
           tx_in_tlp = 1'b1;
           tx_first[int'(cls)] += 1;
+          tx_first_hdr[int'(cls)] = vif.tx_hdr;
           if (tx_cur.cls() != cls)
             violation($sformatf("TLP on the wrong channel %0d: %s", cls, tx_cur.describe()));
           take_credits(tx_cur);

@@ -302,6 +302,21 @@ class bn_ref_model;
     return tlp.len_dw() == 2 && tlp.addr() [2] == 1'b0;
   endfunction
 
+  // Byte Count of a completion made for a request, from the PCIe completion rules. IO and
+  // configuration completions carry 4 and AtomicOp completions the operand size, which is
+  // half the payload of a CAS.
+  static function logic [11:0] cpl_byte_count_for(bn_tlp request);
+    case (hdr_type(request.hdr))
+      TYPE_IO, TYPE_CFG0, TYPE_CFG1: return 12'd4;
+      TYPE_FETCH_ADD, TYPE_SWAP: return 12'(request.len_dw() * 4);
+      TYPE_CAS: return 12'(request.len_dw() * 2);
+      default:
+      return 12'(read_byte_count(
+          hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
+      ));
+    endcase
+  endfunction
+
   // Completion for a request that ends at its own side
   function bn_tlp completion_for(int x, bn_tlp request, logic [2:0] status, logic [31:0] data[$]);
     bn_tlp cpl;
@@ -319,9 +334,9 @@ class bn_ref_model;
         data.size() != 0,
         status,
         side[x].cfg.func_id,
-        12'(read_byte_count(
-            hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
-        )),
+        cpl_byte_count_for(
+            request
+        ),
         hdr_req_id(
             request.hdr
         ),
@@ -337,6 +352,9 @@ class bn_ref_model;
           hdr_ido(request.hdr), request.hdr[13:12]
         }
     );
+
+    // Answer a locked read with CplLk
+    if (hdr_type(request.hdr) == TYPE_MEM_LK) cpl.hdr[28:24] = TYPE_CPL_LK;
     foreach (data[i]) begin
       for (int b = 0; b < 4; b++) cpl.payload.push_back(data[i][8*b+:8]);
     end
@@ -537,6 +555,7 @@ class bn_ref_model;
     pred.out.set_req_id(side[y].cfg.func_id);
     if (!side[y].cfg.ro_en) pred.out.hdr[13] = 1'b0;
     if (!side[y].cfg.ido_en) pred.out.hdr[18] = 1'b0;
+    if (!hdr_has_data(tlp.hdr)) pred.out.set_ep(1'b0);
     pred.tag_masked = !is_write;
     pred.p_snapshot = p_count[x];
     if (p_last_of_rid[x].exists(int'(hdr_req_id(tlp.hdr))))

@@ -107,6 +107,12 @@ class bn_tests #(
       "stopped_handshake": test_stopped_handshake();
       "refusal_window": test_refusal_window();
       "refusal_window_ba": test_refusal_window_ba();
+      "cpl_held_l1": test_cpl_held_l1();
+      "tx_ready_pulse": test_tx_ready_pulse();
+      "ur_cpl_types": test_ur_cpl_types();
+      "ep_read": test_ep_read();
+      "l1_hyst_raise": test_l1_hyst_raise();
+      "l1_peer_unclocked": test_l1_peer_unclocked();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -119,5 +125,6 @@ class bn_tests #(
   `include "bn_tests_reset.svh"
   `include "bn_tests_stopclk.svh"
   `include "bn_tests_refusal.svh"
+  `include "bn_tests_port.svh"
   `include "bn_random.svh"
 endclass
