@@ -107,15 +107,16 @@ DV_RUNS_default += $(DV_RUNS_RANDOM_default)
 DV_RUNS_small += $(DV_RUNS_RANDOM_small)
 DV_RUNS_large += $(DV_RUNS_RANDOM_large)
 
-# Transmit port, generated completions and L1 permit. The unclocked power-up runs again
-# with every flop of both sides starting from a random value.
+# Transmit port, generated completions and L1 permit. The power-up with one side's clock
+# stopped runs from four random initial states of every flop, two with each side stopped.
 DV_RUNS_default += cpl_held_l1:71:cpl_held_l1 tx_ready_pulse:72:tx_ready_pulse \
   ur_cpl_types:73:ur_cpl_types ep_read:74:ep_read l1_hyst_raise:75:l1_hyst_raise \
-  l1_peer_unclocked:76:l1_peer_unclocked l1_unclocked_rand1:77:l1_peer_unclocked \
-  l1_unclocked_rand2:78:l1_peer_unclocked l1_unclocked_rand3:79:l1_peer_unclocked
-DV_ARGS_l1_unclocked_rand1 := +verilator+rand+reset+2 +verilator+seed+77
-DV_ARGS_l1_unclocked_rand2 := +verilator+rand+reset+2 +verilator+seed+78
-DV_ARGS_l1_unclocked_rand3 := +verilator+rand+reset+2 +verilator+seed+79
+  l1_peer_unclocked:76:l1_peer_unclocked l1_unclocked_2:77:l1_peer_unclocked \
+  l1_unclocked_3:78:l1_peer_unclocked l1_unclocked_4:79:l1_peer_unclocked
+DV_ARGS_l1_peer_unclocked := +verilator+rand+reset+2 +verilator+seed+76
+DV_ARGS_l1_unclocked_2 := +verilator+rand+reset+2 +verilator+seed+77
+DV_ARGS_l1_unclocked_3 := +verilator+rand+reset+2 +verilator+seed+78 +UNCLOCKED_SIDE=0
+DV_ARGS_l1_unclocked_4 := +verilator+rand+reset+2 +verilator+seed+79 +UNCLOCKED_SIDE=0
 DV_ARGS_random2 = $(DV_SKEW_AB)
 DV_ARGS_random5 := +A_PERIOD_NS=2.211 +B_PERIOD_NS=2.233
 DV_ARGS_random8 = $(DV_SKEW_AB)

@@ -337,16 +337,23 @@
     env.check(env.sb.pending() == 0, "every register write matched the model");
   endtask
 
-  // Side A's permit at power-up while side B's clock has not started
+  // One side's permit at power-up while the other side's clock has not started. Side B is
+  // the stopped side unless +UNCLOCKED_SIDE=0 names side A.
   task test_l1_peer_unclocked();
+    int x;
+    int y;
     int unsigned waited;
     int unsigned high;
+    string names[2] = '{"A", "B"};
+    if (!$value$plusargs("UNCLOCKED_SIDE=%d", x)) x = 1;
+    y = 1 - x;
     env.check(!started, "the test runs first in its simulation, from power-up");
     if (started) return;
 
-    // Power up with side B's clock stopped and its reset held
-    say("side B clock stopped and reset held from power-up, side A released alone");
-    env.ctrl[1].vif.clk_run = 1'b0;
+    // Power up with x's clock stopped and its reset held
+    say($sformatf("side %s clock stopped and reset held from power-up, side %s released alone",
+                  names[x], names[y]));
+    env.ctrl[x].vif.clk_run = 1'b0;
     for (int s = 0; s < 2; s++) begin
       env.ctrl[s].drive_idle();
       env.ctrl[s].vif.rst_n = 1'b1;
@@ -355,30 +362,31 @@
     for (int s = 0; s < 2; s++) env.ctrl[s].vif.rst_n = 1'b0;
     env.set_cfg(0, 16'h0100);
     env.set_cfg(1, 16'h0200);
-    cycles(8, 0);
-    env.ctrl[0].vif.rst_n = 1'b1;
-    while (env.ctrl[0].vif.rst) cycles(1, 0);
-    cycles(4, 0);
+    cycles(8, y);
+    env.ctrl[y].vif.rst_n = 1'b1;
+    while (env.ctrl[y].vif.rst) cycles(1, y);
+    cycles(4, y);
     env.start();
     started = 1'b1;
-    env.check(env.ctrl[1].vif.rst && env.ctrl[1].cycle == 0,
-              "side B internal reset asserted and its clock never ran");
-    env.model.side[1].in_reset = 1'b1;
+    env.check(env.ctrl[x].vif.rst && env.ctrl[x].cycle == 0, $sformatf(
+              "side %s internal reset asserted and its clock never ran", names[x]));
+    env.model.side[x].in_reset = 1'b1;
 
-    // Configure side A and leave it idle in L0
-    env.configure(0);
-    settle(0, 2000);
-    env.check(env.ctrl[0].rx_idle() && env.ctrl[0].link == LINK_L0, "side A configured, idle and in L0");
-    await_permit(0, 32 + 400, waited);
+    // Configure the running side and leave it idle in L0
+    env.configure(y);
+    settle(y, 2000);
+    env.check(env.ctrl[y].rx_idle() && env.ctrl[y].link == LINK_L0, $sformatf(
+              "side %s configured, idle and in L0", names[y]));
+    await_permit(y, 32 + 400, waited);
     high = 0;
     for (int n = 0; n < 200; n++) begin
-      cycles(1, 0);
-      if (env.ctrl[0].vif.l1_permit) high++;
+      cycles(1, y);
+      if (env.ctrl[y].vif.l1_permit) high++;
     end
     env.check(high == 200, $sformatf(
-              "side A permits L1 while side B's clock has not started (high in %0d of 200 cycles, first after %0d idle cycles, L1_HYST %0d)",
-              high, waited, env.model.side[0].l1_hyst));
+              "side %s permits L1 while side %s's clock has not started (high in %0d of the 200 cycles after a wait of %0d, L1_HYST %0d)",
+              names[y], names[x], high, waited, env.model.side[y].l1_hyst));
 
-    // Start side B and check clean traffic
-    restart_side(1);
+    // Start the stopped side and check clean traffic
+    restart_side(x);
   endtask
