@@ -36,7 +36,7 @@ module bn_ord_chk
     input logic                       np_admit,
     input logic                       hdr_valid,
     input bn_class_e                  hdr_cls,
-    input bn_route_e                  hdr_route,
+    input logic                       hdr_no_resv,
     input logic      [     PH_CW-1:0] p_open,
     input logic      [     NP_CW-1:0] np_open,
     input logic      [     PH_CW-1:0] p_hdr_used,
@@ -146,17 +146,14 @@ module bn_ord_chk
   a_cpl_beat_bound :
   assert property (@(posedge wr_clk) disable iff (wr_rst) cpl_beat_used <= CD_CW'(CPL_DATA_BEATS));
 
-  // A header without an admission waiting for it is never queued as a forwarded or
-  // internal request
+  // Every header without the no-reservation mark finds its own admission waiting
   a_p_header_admitted :
   assert property (@(posedge wr_clk) disable iff (wr_rst || !wr_run)
-      hdr_valid && hdr_cls == CLS_P && p_open == '0 |->
-      hdr_route != ROUTE_FWD && hdr_route != ROUTE_INT);
+      hdr_valid && !hdr_no_resv && hdr_cls == CLS_P |-> p_open != '0);
 
   a_np_header_admitted :
   assert property (@(posedge wr_clk) disable iff (wr_rst || !wr_run)
-      hdr_valid && hdr_cls == CLS_NP && np_open == '0 |->
-      hdr_route != ROUTE_FWD && hdr_route != ROUTE_INT);
+      hdr_valid && !hdr_no_resv && hdr_cls == CLS_NP |-> np_open != '0);
 
   // Header without admission, expected only just after a hold
   c_header_unadmitted :
@@ -504,7 +501,7 @@ bind bn_ord bn_ord_chk #(
     .np_admit         (ing.np_admit),
     .hdr_valid        (hdr_in.valid),
     .hdr_cls          (hdr_in.meta.cls),
-    .hdr_route        (hdr_in.meta.route),
+    .hdr_no_resv      (hdr_in.meta.no_resv),
     .p_open           (u_wr.p_open_q),
     .np_open          (u_wr.np_open_q),
     .p_hdr_used       (u_wr.p_hdr_used_q),

@@ -118,9 +118,9 @@ module bn_ord_wr
     end
   end
 
-  // Classify headers. A header marked no_resv belongs to a TLP that the ingress
-  // dropped while this half was held, so it reserved nothing here. A header with no
-  // admission waiting for it is ignored as well, to cover admissions lost to a reset.
+  // Classify headers. A header marked no_resv has nothing reserved here, because its
+  // TLP was taken while this half was held or a hold cleared its admission before the
+  // header left the ingress. A header with no admission waiting for it is ignored too.
   assign p_hdr_open = (p_open_q != '0);
   assign np_hdr_open = (np_open_q != '0);
   assign hdr_reserved = !rst && hdr_valid && !meta.no_resv;

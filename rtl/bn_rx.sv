@@ -327,8 +327,10 @@ module bn_rx
     cpl_out.meta.err_valid = lnd_len_bad_q;
   end
 
-  // Clock request for the gated payload writes
-  assign ing_req = lnd_valid_q || (pad_left_q != '0);
+  // Request the gated clock and hold off L1 while any stage carries a TLP
+  logic dec_busy;
+
+  assign ing_req = lnd_valid_q || (pad_left_q != '0) || dec_busy;
 
   // Header decode
   bn_rx_dec u_dec (
@@ -344,12 +346,13 @@ module bn_rx
       .start_hdr      (rx.hdr),
       .start_data_lo  (rx.data[REG_DATA_W-1:0]),
       .start_bar      (rx.bar),
-      .start_held     (ing.peer_held),
+      .peer_held      (ing.peer_held),
       .start_hold     (p_take && port_held_reg),
       .tlp_end        (land && rx.eop),
       .len_bad        (len_bad),
       .hdr_out        (hdr_out),
-      .hold_release   (hold_release)
+      .hold_release   (hold_release),
+      .busy           (dec_busy)
   );
 
   // Own configuration and the upper peer fields are not needed at ingress

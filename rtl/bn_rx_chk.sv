@@ -33,7 +33,8 @@ module bn_rx_chk
     input logic hdr_valid,
     input bn_meta_t hdr_meta,
     input logic [BEAT_CNT_W-1:0] mps_beats,
-    input logic hold
+    input logic hold,
+    input logic ing_req
 );
 
   localparam int unsigned HDR_BOUND = 3;
@@ -145,27 +146,39 @@ module bn_rx_chk
     end
   end
 
-  // One header per admitted posted or non-posted TLP, in order
+  // One header per admitted posted or non-posted TLP, in order. A TLP that met the
+  // crossing held at any cycle from its first beat on carries the no-reservation mark.
   bn_class_e   started_queue[$];
+  bit          held_queue   [$];
   int unsigned finished;
   int unsigned wait_cycles;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       started_queue.delete();
+      held_queue.delete();
       finished <= 0;
       wait_cycles <= 0;
     end else begin
-      if (take && !open_q && sop && take_cls != CLS_CPL) begin
-        started_queue.push_back(take_cls);
+      if (started_queue.size() != 0) begin
+        a_stages_request : assert (ing_req);
       end
       if (hdr_valid && hdr_meta.cls != CLS_CPL) begin
         a_header_was_admitted : assert (started_queue.size() != 0);
         a_header_after_last_beat : assert (finished != 0);
         if (started_queue.size() != 0) begin
           a_header_class_in_order : assert (hdr_meta.cls == started_queue[0]);
+          a_header_marked_if_held : assert (hdr_meta.no_resv == held_queue[0]);
           started_queue.pop_front();
+          held_queue.pop_front();
         end
+      end
+      if (take && !open_q && sop && take_cls != CLS_CPL) begin
+        started_queue.push_back(take_cls);
+        held_queue.push_back(1'b0);
+      end
+      if (peer_held) begin
+        foreach (held_queue[index]) held_queue[index] = 1'b1;
       end
       if (take && eop && (open_q || sop) && take_cls != CLS_CPL) begin
         finished <= finished + 1 - ((hdr_valid && hdr_meta.cls != CLS_CPL) ? 1 : 0);
@@ -223,5 +236,6 @@ bind bn_rx bn_rx_chk #(
     .hdr_valid    (hdr_out.valid),
     .hdr_meta     (hdr_out.meta),
     .mps_beats    (mps_beats_q),
-    .hold         (hold_q)
+    .hold         (hold_q),
+    .ing_req      (ing_req)
 );

@@ -15,12 +15,13 @@ module bn_rx_dec
     input logic [HDR_W-1:0] start_hdr,
     input logic [REG_DATA_W-1:0] start_data_lo,
     input bn_bar_e start_bar,
-    input logic start_held,
+    input logic peer_held,
     input logic start_hold,
     input logic tlp_end,
     input logic len_bad,
     bn_hdr_if.src hdr_out,
-    output logic hold_release
+    output logic hold_release,
+    output logic busy
 );
 
   localparam int unsigned ADDR_W = 64;
@@ -183,9 +184,13 @@ module bn_rx_dec
       a_bar2_end_q   <= {1'b0, bar2_offset[31:0]} + 33'({len, 2'b00});
 
       // Peer state at the header
-      a_peer_gone_q  <= start_held || peer_down;
-      a_no_resv_q    <= start_held;
+      a_peer_gone_q  <= peer_held || peer_down;
+      a_no_resv_q    <= peer_held;
       a_quarantine_q <= peer_quarantine;
+    end else if (peer_held) begin
+      // The hold clears every reservation, so a TLP admitted before it is lost however
+      // late its last beat comes. Its header must not meet the admission of a later TLP.
+      a_no_resv_q <= 1'b1;
     end
   end
 
@@ -276,7 +281,7 @@ module bn_rx_dec
         hdr_out.meta.err_valid <= err_valid;
         hdr_out.meta.err_kind <= err_valid ? err_kind : ERR_UR;
         hdr_out.meta.reg_data <= a_reg_data_q;
-        hdr_out.meta.no_resv <= a_no_resv_q;
+        hdr_out.meta.no_resv <= a_no_resv_q || peer_held;
         out_hold_q <= a_hold_q;
       end
     end
@@ -284,5 +289,21 @@ module bn_rx_dec
 
   // A held write that will not reach the registers releases the hold itself
   assign hold_release = hdr_out.valid && out_hold_q && (hdr_out.meta.route != ROUTE_LOCAL);
+
+  // Stay busy while the header is in the three stages of bn_xlat or its log slot,
+  // which take it up to four cycles past the output register
+  localparam int unsigned XLAT_CYCLES = 4;
+
+  logic [XLAT_CYCLES-1:0] xlat_trail_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      xlat_trail_q <= '0;
+    end else begin
+      xlat_trail_q <= {xlat_trail_q[XLAT_CYCLES-2:0], hdr_out.valid};
+    end
+  end
+
+  assign busy = a_valid_q || hdr_out.valid || (xlat_trail_q != '0);
 
 endmodule

@@ -15,6 +15,7 @@ module bn_ord_prop_chk
     input logic      [HDR_W-1:0] hdr,
     input bn_class_e             cls,
     input bn_route_e             route,
+    input logic                  no_resv,
     input logic                  cpl_take,
     input logic      [HDR_W-1:0] cpl_hdr_in,
 
@@ -64,8 +65,10 @@ module bn_ord_prop_chk
   logic real_p;
   logic real_np;
 
-  assign real_p  = hdr_valid && cls == CLS_P && (route == ROUTE_FWD || route == ROUTE_INT);
-  assign real_np = hdr_valid && cls == CLS_NP && (route == ROUTE_FWD || route == ROUTE_INT);
+  // A marked header has no reservation and is never queued
+  assign real_p = hdr_valid && !no_resv && cls == CLS_P && (route == ROUTE_FWD || route == ROUTE_INT);
+  assign real_np = hdr_valid && !no_resv && cls == CLS_NP &&
+      (route == ROUTE_FWD || route == ROUTE_INT);
 
   // Record writes
   always @(posedge wr_clk) begin
@@ -297,6 +300,7 @@ bind bn_ord bn_ord_prop_chk #(
     .hdr(hdr_in.hdr),
     .cls(hdr_in.meta.cls),
     .route(hdr_in.meta.route),
+    .no_resv(hdr_in.meta.no_resv),
     .cpl_take(u_wr_cpl.take && u_wr_cpl.keep && u_wr_cpl.in_sop),
     .cpl_hdr_in(u_wr_cpl.in_hdr),
     .rd_clk(rd_clk),
