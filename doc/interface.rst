@@ -1251,6 +1251,9 @@ Side x is busy while any of the following holds:
 ``x_l1_permit`` is high when the link is L0 or L1, x is not busy, x is not in
 link-down containment, and x has been idle for L1_HYST cycles. Any busy
 condition or datapath request restarts the idle count and drops the permit.
+A TLP taken at x's receive port is a datapath request from its first beat
+until it has left the translation stages, so a write to L1_HYST restarts the
+count, which then runs against the new value.
 Status from y's domain reaches x through synchronizers.
 
 ``x_wake`` rises when the link is L1 and x is busy, and stays high until the
@@ -1344,8 +1347,11 @@ Side y treats a reset of x like a link down of x, with these differences:
 
 * The halves of the two crossings that lie in y's domain enter a held reset,
   and they apply it only at a TLP boundary. Y's transmit port finishes the
-  TLP it has started. The half that receives from y's ingress discards an
-  incomplete TLP and, after release, ignores beats until a start of TLP.
+  TLP it has started.
+* A TLP toward x that is still arriving at y's receive port when the crossing
+  toward x becomes held is lost whole with the crossing, however late its last
+  beat comes. Its channel's ready stays high until that beat (Receive port),
+  no part of it reaches x, and no error is reported for it.
 * While the crossing toward x is held, y's admission reserves nothing in it.
   Posted requests from y toward x are dropped with ERR_PEER_DROP and
   non-posted ones get a UR completion. Local BAR0 accesses at y are served
@@ -1402,13 +1408,13 @@ each side treats the other as unavailable. Local BAR0 accesses at x are served
 from the first cycle its readies are high.
 
 After the handshake, the write half of each crossing reports no room for
-QUIET_CYCLES cycles of its own clock (32 at the default width), so the P and
-NP readies of both sides stay low for that time. A TLP taken while the
-crossing was held, even in its last held cycle, reserved nothing, and its
-header carries a no-reservation mark through the receive and translation
-stages. The write half ignores headers with that mark, and the quiet period
-lets them drain before the first new admission, so a dropped TLP's header is
-never taken as the header of a later TLP.
+QUIET_CYCLES cycles of its own clock (32 at the default width), so neither
+side starts a new TLP on its P or NP channel for that time. A TLP taken while
+the crossing was held, even in its last held cycle, reserved nothing. Its
+header, and the header of a TLP lost as above, carry a no-reservation mark
+through the receive and translation stages, and the write half ignores
+headers with that mark. A dropped or lost TLP's header is therefore never
+taken as the header of a later TLP.
 
 If the reset hit with x's link up, reads from y toward x's link also get UR
 until the post-reset quarantine of that direction ends.
