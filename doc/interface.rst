@@ -548,7 +548,8 @@ received the TLP.
 A poisoned write that is forwarded leaves translated, with EP set. Its error
 report still carries the header as received, because the translation stage
 follows the forwarded header one cycle later with a log-only copy of the
-received header, which only the register file uses. EP on a read is ignored.
+received header, which only the register file uses. EP on a read is ignored,
+and the read leaves with EP clear.
 A poisoned completion is forwarded with EP set and raises no error. A UR completion is sent on this side's transmit port from a
 generated-completion slot reserved at admission.
 
@@ -613,7 +614,8 @@ Header rewrite at egress
      - Address translated and format set as above. Requester ID set to
        ``y_func_id``. For a read, Tag set to the bridge tag (bits 9:8 zero).
        RO cleared if ``y_ro_en`` is clear, IDO cleared if ``y_ido_en`` is
-       clear. EP set for a poisoned write
+       clear. EP kept for a poisoned write and cleared on a request without
+       data
    * - Forwarded completion
      - Completer ID set to ``y_func_id``. Requester ID and Tag restored to
        the original request's

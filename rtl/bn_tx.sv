@@ -153,6 +153,10 @@ module bn_tx
     if (!ido_en) begin
       result[18] = 1'b0;
     end
+    // Clear EP on a request without data, which PCIe allows only with a payload
+    if (!hdr_has_data(hdr)) begin
+      result[14] = 1'b0;
+    end
     return result;
   endfunction
 

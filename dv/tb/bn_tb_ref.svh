@@ -537,6 +537,7 @@ class bn_ref_model;
     pred.out.set_req_id(side[y].cfg.func_id);
     if (!side[y].cfg.ro_en) pred.out.hdr[13] = 1'b0;
     if (!side[y].cfg.ido_en) pred.out.hdr[18] = 1'b0;
+    if (!hdr_has_data(pred.out.hdr)) pred.out.set_ep(1'b0);
     pred.tag_masked = !is_write;
     pred.p_snapshot = p_count[x];
     if (p_last_of_rid[x].exists(int'(hdr_req_id(tlp.hdr))))
