@@ -639,9 +639,11 @@ of its request, and carries the completer ID of the side it leaves from.
      - Byte Count
      - Lower Address
    * - Unsupported request at ingress (rows 2 and 3)
-     - Cpl
+     - Cpl, or CplLk for a locked read
      - UR
-     - From Length and byte enables (1 for a zero-length read)
+     - From Length and byte enables for a memory read (1 for a zero-length
+       read). The operand size for an AtomicOp, which is 4 times Length for
+       FetchAdd and Swap and 2 times Length for CAS. 4 for other requests
      - Request address bits 6:0 (bits 1:0 zero) for a memory read, 0 for
        other requests
    * - Local or peer register read

@@ -60,7 +60,12 @@ module bn_tx_gen
   logic ur_push;
   logic slot_return;
   logic rsp_push;
+  logic [4:0] req_type;
+  logic [LEN_W:0] req_len_dw;
+  logic [11:0] read_bytes;
+  logic [11:0] atomic_bytes;
   logic [11:0] ur_byte_count;
+  logic [HDR_W-1:0] ur_cpl;
   logic [HDR_W-1:0] ur_hdr;
   logic [PTR_W-1:0] rsp_ptr;
   logic [6:0] lower_addr;
@@ -75,11 +80,26 @@ module bn_tx_gen
   // Build the Unsupported Request completion
   assign mem_read = (hdr_type(hdr_in.hdr) == TYPE_MEM) || (hdr_type(hdr_in.hdr) == TYPE_MEM_LK);
   assign lower_addr = mem_read ? 7'(hdr_addr(hdr_in.hdr)) : 7'd0;
+
+  // Size the byte count by request type
+  assign req_type = hdr_type(hdr_in.hdr);
+  assign req_len_dw = hdr_len_dw(hdr_in.hdr);
   // A 4 KB byte count wraps to zero, as the field encodes it
-  assign ur_byte_count = 12'(read_byte_count(
-      hdr_len_dw(hdr_in.hdr), hdr_first_be(hdr_in.hdr), hdr_last_be(hdr_in.hdr)
+  assign read_bytes = 12'(read_byte_count(
+      req_len_dw, hdr_first_be(hdr_in.hdr), hdr_last_be(hdr_in.hdr)
   ));
-  assign ur_hdr = cpl_make(
+  // A CAS carries two operands, so its operand size is half its payload
+  assign atomic_bytes = (req_type == TYPE_CAS) ? 12'({req_len_dw, 1'b0}) : 12'({req_len_dw, 2'b00});
+
+  always_comb begin
+    unique case (req_type)
+      TYPE_MEM, TYPE_MEM_LK: ur_byte_count = read_bytes;
+      TYPE_FETCH_ADD, TYPE_SWAP, TYPE_CAS: ur_byte_count = atomic_bytes;
+      default: ur_byte_count = 12'd4;
+    endcase
+  end
+
+  assign ur_cpl = cpl_make(
       1'b0,
       CPL_UR,
       func_id,
@@ -99,6 +119,9 @@ module bn_tx_gen
         hdr_ido(hdr_in.hdr), hdr_in.hdr[13:12]
       }
   );
+
+  // Answer a locked read with CplLk, which differs from Cpl in the lowest type bit alone
+  assign ur_hdr = ur_cpl | (HDR_W'(req_type == TYPE_MEM_LK) << 24);
 
   // Take every response, the slots bound the queue
   assign rsp_ready = !rst;

@@ -307,21 +307,30 @@ class bn_ref_model;
     bn_tlp cpl;
     logic [6:0] lower_addr;
     logic [3:0] first_be;
+    logic [11:0] byte_count;
 
     // Register reads give the first enabled byte, other requests than reads give 0
     lower_addr = request.addr() [6:0];
     first_be = hdr_first_be(request.hdr);
-    if (!request.is_mem_read()) lower_addr = 7'd0;
+    if (!request.is_mem_read() && hdr_type(request.hdr) != TYPE_MEM_LK) lower_addr = 7'd0;
     else if (status == CPL_SC && first_be != 0)
       lower_addr[1:0] = first_be[0] ? 2'd0 : first_be[1] ? 2'd1 : first_be[2] ? 2'd2 : 2'd3;
+    // Memory reads count their bytes, AtomicOps their operand size, and the rest 4
+    case (hdr_type(request.hdr))
+      TYPE_MEM, TYPE_MEM_LK:
+      byte_count = 12'(read_byte_count(
+          hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
+      ));
+      TYPE_FETCH_ADD, TYPE_SWAP: byte_count = 12'(4 * request.len_dw());
+      TYPE_CAS: byte_count = 12'(2 * request.len_dw());
+      default: byte_count = 12'd4;
+    endcase
     cpl = new();
     cpl.hdr = cpl_make(
         data.size() != 0,
         status,
         side[x].cfg.func_id,
-        12'(read_byte_count(
-            hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
-        )),
+        byte_count,
         hdr_req_id(
             request.hdr
         ),
@@ -337,6 +346,7 @@ class bn_ref_model;
           hdr_ido(request.hdr), request.hdr[13:12]
         }
     );
+    if (hdr_type(request.hdr) == TYPE_MEM_LK) cpl.hdr[28:24] = TYPE_CPL_LK;
     foreach (data[i]) begin
       for (int b = 0; b < 4; b++) cpl.payload.push_back(data[i][8*b+:8]);
     end
