@@ -164,7 +164,8 @@ The assertions of each unit are placed in a bound checker module named after
 it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_ord_rd_out_chk, bn_npt_chk,
 bn_tx_chk, bn_tx_arb_chk, bn_regs_chk and bn_pm_chk), which simulation
 compiles and synthesis never reads. bn_ord_data_chk is bound twice into
-bn_ord, once for each data array.
+bn_ord, once for each data array. bn_tx_pm_chk is bound into bn_top once per
+side and checks the L1 permit and wake against the TLPs held in bn_tx.
 
 Storage, clock gates and synchronizers are placed only through these
 wrappers:

@@ -1246,7 +1246,8 @@ counters stay on the free-running clock. The enables are
 
 Side x is busy while any of the following holds:
 
-* a TLP or internal operation is queued or in flight toward x
+* a TLP or internal operation is queued or in flight toward x, including one
+  that waits at x's transmit port for its ready or credits
 * a completion is stored or owed for a read of x's hosts
 * a generated completion or an MSI-X request of x is pending
 * a read that the bridge issued on x's link is outstanding

@@ -357,6 +357,7 @@ package bn_pkg;
     logic msix_pending;
     logic reads_on_link;
     logic reads_of_hosts;
+    logic held_at_port;
   } bn_pm_busy_t;
 
   // BAR0 register map of one side, byte offsets

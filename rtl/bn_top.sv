@@ -367,7 +367,9 @@ module bn_top
   logic ab_npt_cpl_held;
   logic ba_npt_cpl_held;
   logic a_tx_gen_pending;
+  logic a_tx_held;
   logic b_tx_gen_pending;
+  logic b_tx_held;
   logic a_tx_p_lost;
   logic b_tx_p_lost;
   logic a_msix_pending;
@@ -589,6 +591,7 @@ module bn_top
       .rsp_in     (a_reg_rsp.dst),
       .int_op     (a_int_op.src),
       .gen_pending(a_tx_gen_pending),
+      .held       (a_tx_held),
       .p_lost     (a_tx_p_lost),
       .egr_req    (a_tx_egr_req)
   );
@@ -703,6 +706,7 @@ module bn_top
       .rsp_in     (b_reg_rsp.dst),
       .int_op     (b_int_op.src),
       .gen_pending(b_tx_gen_pending),
+      .held       (b_tx_held),
       .p_lost     (b_tx_p_lost),
       .egr_req    (b_tx_egr_req)
   );
@@ -829,7 +833,8 @@ module bn_top
           gen_pending: a_tx_gen_pending,
           msix_pending: a_msix_pending,
           reads_on_link: ba_npt_tags_busy,
-          reads_of_hosts: ab_tags_busy_in_a
+          reads_of_hosts: ab_tags_busy_in_a,
+          held_at_port: a_tx_held
       };
 
   bn_pm #(
@@ -859,7 +864,8 @@ module bn_top
           gen_pending: b_tx_gen_pending,
           msix_pending: b_msix_pending,
           reads_on_link: ab_npt_tags_busy,
-          reads_of_hosts: ba_tags_busy_in_b
+          reads_of_hosts: ba_tags_busy_in_b,
+          held_at_port: b_tx_held
       };
 
   bn_pm #(

@@ -34,6 +34,7 @@ module bn_tx
     bn_hdr_if.src int_op,
 
     output logic gen_pending,
+    output logic held,
     output logic p_lost,
     output logic egr_req
 );
@@ -124,6 +125,7 @@ module bn_tx
   logic [NUM_SRC-1:0] open_src;
   /* verilator lint_on UNUSEDSIGNAL */
   logic arb_busy;
+  logic arb_held;
 
   // Internal hand-off and discards
   logic p_handoff;
@@ -399,7 +401,8 @@ module bn_tx
       .taken_src    (taken_src),
       .taken_eop    (taken_eop),
       .open_src     (open_src),
-      .busy         (arb_busy)
+      .busy         (arb_busy),
+      .held         (arb_held)
   );
 
   // Hand internal operations to bn_regs, posted ones first
@@ -480,5 +483,8 @@ module bn_tx
   // Report status to bn_pm, from registered state and the input valids only
   assign gen_pending = gen_slots_used;
   assign egr_req = p_push || np_push || cpl_push || arb_busy;
+
+  // Count every TLP held here as work toward this side, also one that waits for its ready
+  assign held = (|head_valid) || arb_held;
 
 endmodule

@@ -51,7 +51,8 @@ module bn_tx_arb
     output logic [NUM_SRC-1:0] taken_src,
     output logic taken_eop,
     output logic [NUM_SRC-1:0] open_src,
-    output logic busy
+    output logic busy,
+    output logic held
 );
 
   localparam int unsigned PEND_W = NEED_W + 2;
@@ -365,5 +366,6 @@ module bn_tx_arb
 
   assign taken_eop = taken && out_eop;
   assign busy = out_shown || want_load;
+  assign held = out_valid || in_tlp;
 
 endmodule

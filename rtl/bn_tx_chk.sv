@@ -22,7 +22,12 @@ module bn_tx_chk #(
     input logic [2:0] gen_used,
     input logic gen_take,
     input logic gen_avail,
-    input logic [2:0] gen_count
+    input logic [2:0] gen_count,
+
+    // Work held toward the port
+    input logic tx_valid,
+    input logic gen_push,
+    input logic held
 );
 
   // Holding buffers never overrun
@@ -55,6 +60,12 @@ module bn_tx_chk #(
   assert property (@(posedge clk) disable iff (rst) gen_take |-> gen_avail);
   a_gen_queue :
   assert property (@(posedge clk) disable iff (rst) gen_count <= gen_used);
+  // Count as held every TLP taken in until it has left
+  a_held_push :
+  assert property (@(posedge clk) disable iff (rst) (p_push || np_push || cpl_push || gen_push) |=> held);
+  a_held_port :
+  assert property (@(posedge clk) disable iff (rst) tx_valid |-> held);
+
   a_gen_no_wrap :
   assert property (@(posedge clk) disable iff (rst) !(($past(
       gen_used
@@ -82,5 +93,8 @@ bind bn_tx bn_tx_chk #(
     .gen_used      (3'(u_gen.used)),
     .gen_take      (gen_slot.take),
     .gen_avail     (gen_slot.avail),
-    .gen_count     (3'(u_gen.count))
+    .gen_count     (3'(u_gen.count)),
+    .tx_valid      (tx.p_valid || tx.np_valid || tx.cpl_valid),
+    .gen_push      (u_gen.ur_push || u_gen.rsp_push),
+    .held          (held)
 );
