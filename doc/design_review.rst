@@ -216,9 +216,9 @@ that no test reaches yet is marked as not yet covered.
        too, which breaks the rule that posted writes are never blocked.
      - Hang
      - The queues feed the transmit unit as separate posted, non-posted and
-       completion streams. A first beat is presented only on a channel
-       whose ready was high in the cycle before, and a first beat not yet
-       taken may be withdrawn.
+       completion streams. A first beat not yet taken stays on the port for
+       16 cycles and is then withdrawn if another channel has a TLP to
+       start. Its channel is passed over until its ready rises again.
      - make formal: bn_ord one_clock. make test-top: tags_busy, and the
        bn_tx checker's assertions in every test
    * - R-6

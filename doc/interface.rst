@@ -322,19 +322,29 @@ Transmit port
 -------------
 
 The bridge raises at most one valid per cycle. It raises a valid for a first
-beat only on a channel whose ready was high in the cycle before, only while
-``x_link_state`` is L0, and only when the transmit credits for the whole TLP
-are available. It may withdraw a first beat that has not been taken (valid
-falls, and another channel's TLP may be presented instead). Every other beat,
-once presented, stays on the bus unchanged until it is taken. Once a first
-beat is taken, no other channel's valid rises until the last beat of that TLP
-is taken. Valid may be low between beats.
+beat only while ``x_link_state`` is L0 and only when the transmit credits for
+the whole TLP are available, whatever the channel's ready. Every valid comes
+from a register, with no path from any ready. Once a first beat is taken, no
+other channel's valid rises until the last beat of that TLP is taken. Valid
+may be low between beats.
+
+A first beat, once presented, stays on the bus unchanged until it is taken
+or until it has been presented for 16 cycles in a row without being taken.
+Only after those 16 cycles, and only when another channel has a TLP ready to
+start, may the bridge withdraw it (valid falls for one cycle, and the next
+channel in round-robin order is presented). A channel whose first beat was
+withdrawn is passed over until its ready has been high in a later cycle, and
+its TLP is then presented again at its round-robin turn. A first beat not yet
+taken also leaves the bus while the link is not in L0. Every other beat, once
+presented, stays on the bus unchanged until it is taken.
 
 The controller's ready on each transmit channel must not wait for that
-channel's valid. Because a first beat is presented only after a cycle with
-ready high, a controller that raises ready only in answer to a valid never
-receives a TLP on that channel. It may hold ready low for backpressure, but
-must raise it again without waiting for a valid.
+channel's valid. It may hold ready low for backpressure, but must raise it
+again without waiting for a valid. A channel whose ready is high at least
+once in every 16 cycles therefore receives every TLP, and the first beat of
+a channel that is the only one with a TLP to send stays on the bus until it
+is taken. A channel whose ready stays low delays the other channels once, by
+at most 17 cycles.
 
 The first beat of the next TLP can be presented in the cycle after the last
 beat of the current one, so single-beat TLPs can leave every cycle.
@@ -345,9 +355,10 @@ once, even between beats, and the controller must discard a partial TLP.
 
 The three channels are independent streams inside the bridge. A posted TLP is
 never kept off the port by a non-posted request or a completion that is
-waiting for its own ready or credits. Among the channels that have a TLP
-ready to start, the bridge chooses round robin at TLP boundaries. Completions
-that the bridge generates itself leave on the Cpl channel.
+waiting for credits. It waits at most 17 cycles for each one ahead of it in
+round-robin order that is waiting for its ready. Among the channels that have
+a TLP ready to start, the bridge chooses round robin at TLP boundaries.
+Completions that the bridge generates itself leave on the Cpl channel.
 
 Transmit credits
 ----------------
@@ -1046,8 +1057,8 @@ egress.
    * - Posted
      - Strictly first in, first out, forwarded and internal alike. RO does not
        let a write pass another. A posted TLP never waits for a non-posted
-       request or a completion, at admission, in the queues or at the
-       transmit port
+       request or a completion at admission or in the queues, and at the
+       transmit port only as bounded in Transmit port
    * - Non-posted
      - Leave in arrival order. A request is put on its stream only after every
        earlier posted TLP has been sent. With IDO set it waits only for the

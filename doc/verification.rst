@@ -47,28 +47,26 @@ macro build runs the macro models (see Macro build). The throughput,
 translation and read tests run with the two clocks 0.5% apart.
 
 Each controller model decides its transmit readies from a policy and the link
-state alone, and never from the bridge's valids. The bridge presents a first
-beat only on a channel whose ready was high in the cycle before, so a
-controller that waits for valid would never be sent anything. A test sets each
-channel's policy: ready high at random in a given share of cycles, held low,
-or high for one cycle in every 2 to 8 cycles. The random policy never keeps
+state alone, and never from the bridge's valids, as the transmit port rules
+require of a controller. A test sets each channel's policy: ready high at
+random in a given share of cycles, held low, or high for one cycle in every 2
+to 8 cycles. The random policy never keeps
 ready low for more than 16 cycles in a row. The model checks the rule at both
 ends of the port in every cycle, and a breach is a protocol violation that
 fails the test:
 
-* A first beat may appear on a channel only if that channel's ready was high
-  in the cycle before, unless the same first beat was already presented there
-  in that cycle.
+* A first beat that was not taken stays on its channel, unchanged, in every
+  following cycle in L0 until it has been presented for 16 cycles.
 * Under a policy that does not hold ready low, each channel's ready must rise
   within 16 cycles, whether or not its valid is high.
 
-Each test's log gives the number of first beats checked at each side. Both
-checks were shown to fail on scratch copies of the testbench that were not
-kept. With every ready of the model also waiting for its channel's valid, the
-second check fired on all three channels of both sides 71 ns into posted, and
-posted failed. With side B's P ready tied high at the bridge's port while the
-model kept its own random ready, the first check fired in posted and was the
-only failure of cross_4k. Both ran in the plain build with seed 31.
+Each test's log gives the number of waiting first beats checked at each side.
+Both checks were shown to fail on scratch copies that were not kept. With
+every ready of the model also waiting for its channel's valid, the second
+check fired on all three channels of both sides 71 ns into posted, and posted
+failed (plain build, seed 31). With the transmit arbiter withdrawing a first
+beat after any cycle in which its ready was low, the first check fired 109
+times in posted (default build, seed 11).
 
 =================== ================================================================================
 Test                Checks

@@ -57,6 +57,9 @@ module bn_tx_arb
 
   localparam int unsigned PEND_W = NEED_W + 2;
   localparam int unsigned NUM_CHAN = 3;
+  // A first beat stays on the port this many cycles before another channel may replace it
+  localparam int unsigned SHOW_CYCLES = 16;
+  localparam int unsigned SHOW_W = $clog2(SHOW_CYCLES);
 
   // Source order of every per-source port
   typedef enum logic [1:0] {
@@ -99,9 +102,12 @@ module bn_tx_arb
   logic [DW_CNT_W-1:0] out_dw_count;
 
   // Registered port state
-  logic [NUM_CHAN-1:0] ready_q;
   logic start_ok_q;
   logic out_shown;
+  logic [SHOW_W-1:0] shown_count;
+  logic show_done;
+  logic first_shown;
+  logic [NUM_CHAN-1:0] ready_wait_q;
   logic port_valid;
   logic [NUM_CHAN-1:0] chan_ready;
 
@@ -120,6 +126,8 @@ module bn_tx_arb
   logic cont_mode;
   logic want_load;
   logic out_load;
+  logic other_waiting;
+  logic withdraw;
   src_e load_src;
   cand_t load_cand;
   logic out_valid_next;
@@ -158,26 +166,38 @@ module bn_tx_arb
     return hdr_fits(hdr_avail, hdr_busy) && data_fit;
   endfunction
 
-  // Register the port readies and the link state for the arbiter
+  // Register the link state for the arbiter
   assign chan_ready = {tx.cpl_ready, tx.np_ready, tx.p_ready};
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      ready_q    <= '0;
       start_ok_q <= 1'b0;
     end else begin
-      ready_q    <= chan_ready;
       start_ok_q <= (link == LINK_L0);
     end
   end
 
-  // A first beat is shown only if its channel was ready in the cycle before
-  assign out_shown = out_valid && (in_tlp || (start_ok_q && ready_q[src_chan(out_src)]));
+  // Show a loaded first beat whatever the ready, so that a ready high in any later cycle takes it
+  assign out_shown = out_valid && (in_tlp || start_ok_q);
 
   // Keep a started TLP on the port in L1, start new ones only in L0
   assign port_valid = !rst && out_shown && (in_tlp ? !link_down : link_l0);
   assign taken = port_valid && chan_ready[src_chan(out_src)];
   assign first_taken = taken && !in_tlp;
+
+  // Count the cycles a first beat has waited on the port
+  assign first_shown = port_valid && !in_tlp;
+  assign show_done = (shown_count == SHOW_W'(SHOW_CYCLES - 1));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shown_count <= '0;
+    end else if (!first_shown || taken) begin
+      shown_count <= '0;
+    end else if (!show_done) begin
+      shown_count <= shown_count + 1'b1;
+    end
+  end
 
   // Offer the head, or the entry behind it while the head sits in the output register
   always_comb begin
@@ -232,11 +252,11 @@ module bn_tx_arb
       cplh_avail, cpld_avail, busy_hdr[CLS_CPL], busy_data[CLS_CPL], cand[SRC_GEN].need
   );
 
-  // Find candidates with a first beat, a channel ready last cycle and credits
+  // Find candidates with a first beat and credits, on a channel not waiting for its ready
   always_comb begin
     for (int src = 0; src < NUM_SRC; src++) begin
       eligible[src] = cand[src].valid && cand[src].sop && !cand_internal[src] && start_ok_q &&
-          ready_q[src_chan(src_e'(src))] && credit_ok[src] && !dropping[src];
+          credit_ok[src] && !dropping[src] && !ready_wait_q[src_chan(src_e'(src))];
     end
   end
 
@@ -261,13 +281,36 @@ module bn_tx_arb
   assign load_src  = cont_mode ? out_src : sel_src;
   assign load_cand = cand[load_src];
 
-  // Load an empty register, or replace a first beat that is not on show and so cannot be taken
+  // Load an empty register
+  assign want_load = !out_valid && (in_tlp ? load_cand.valid : sel_any);
+
+  // Withdraw a first beat that has waited SHOW_CYCLES while another source has a TLP to start.
+  // The register is emptied and loaded in the next cycle, so that the load select never depends
+  // on a ready. A take in the same cycle wins.
   always_comb begin
-    want_load = 1'b0;
-    if (!out_valid) begin
-      want_load = in_tlp ? load_cand.valid : sel_any;
-    end else if (!out_shown) begin
-      want_load = sel_any && (sel_src != out_src);
+    other_waiting = 1'b0;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (src_e'(src) != out_src) begin
+        other_waiting = other_waiting || eligible[src];
+      end
+    end
+  end
+
+  assign withdraw = first_shown && show_done && other_waiting;
+
+  // Hold a channel back after a withdrawal until its ready has been high, so that a channel
+  // whose ready stays low costs the others SHOW_CYCLES once and not at every turn
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ready_wait_q <= '0;
+    end else begin
+      for (int chan = 0; chan < NUM_CHAN; chan++) begin
+        if (chan_ready[chan]) begin
+          ready_wait_q[chan] <= 1'b0;
+        end else if (withdraw && (src_chan(out_src) == 2'(chan))) begin
+          ready_wait_q[chan] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -283,6 +326,8 @@ module bn_tx_arb
       in_tlp_next = !out_eop;
       out_load = cont_mode ? load_cand.valid : sel_any;
       out_valid_next = out_load;
+    end else if (withdraw) begin
+      out_valid_next = 1'b0;
     end else if (want_load) begin
       out_load = 1'b1;
       out_valid_next = 1'b1;
@@ -307,7 +352,7 @@ module bn_tx_arb
         out_eop  <= load_cand.eop;
         out_need <= load_cand.need;
       end
-      if (first_taken) begin
+      if (first_taken || withdraw) begin
         rr_ptr <= 2'(out_src) + 2'd1;
       end
     end

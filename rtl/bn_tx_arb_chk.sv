@@ -3,8 +3,9 @@
 module bn_tx_arb_chk
   import bn_pkg::*;
 #(
-    parameter int unsigned DATA_W   = 512,
-    parameter int unsigned DW_CNT_W = 5
+    parameter int unsigned DATA_W      = 512,
+    parameter int unsigned DW_CNT_W    = 5,
+    parameter int unsigned SHOW_CYCLES = 16
 ) (
     input logic clk,
     input logic rst,
@@ -37,6 +38,20 @@ module bn_tx_arb_chk
 
   logic any_valid;
   logic taken;
+  logic first_waiting;
+  logic [7:0] wait_run;
+  logic [2:0] valid_q;
+  logic [HDR_W-1:0] hdr_q;
+  logic [DATA_W-1:0] data_q;
+  logic [DW_CNT_W-1:0] dw_count_q;
+  logic eop_q;
+  logic same_beat;
+  logic first_waiting_q;
+  logic [2:0] ready_now;
+  logic [2:0] valid_now;
+  logic [2:0] withdrawn;
+  logic [2:0] withdrawn_q;
+  logic new_first;
   logic [CRED_DATA_W-1:0] need_data;
 
   assign any_valid = tx_p_valid || tx_np_valid || tx_cpl_valid;
@@ -56,17 +71,54 @@ module bn_tx_arb_chk
   a_not_down :
   assert property (@(posedge clk) disable iff (rst) any_valid |-> (link != LINK_DOWN));
 
-  // Offer a first beat only on a channel that was ready in the cycle before
-  a_p_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_p_valid && !in_tlp) |-> $past(tx_p_ready));
-  a_np_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_np_valid && !in_tlp) |-> $past(
-      tx_np_ready
-  ));
-  a_cpl_ready_before :
-  assert property (@(posedge clk) disable iff (rst) (tx_cpl_valid && !in_tlp) |-> $past(
-      tx_cpl_ready
-  ));
+  // Count the cycles the first beat on show has waited
+  assign first_waiting = any_valid && !in_tlp && !taken;
+
+  always_ff @(posedge clk) begin
+    if (rst || !first_waiting) begin
+      wait_run <= '0;
+    end else if (wait_run != '1) begin
+      wait_run <= wait_run + 1'b1;
+    end
+  end
+
+  // Compare the port with the cycle before
+  always_ff @(posedge clk) begin
+    valid_q <= {tx_cpl_valid, tx_np_valid, tx_p_valid};
+    hdr_q <= tx_hdr;
+    data_q <= tx_data;
+    dw_count_q <= tx_dw_count;
+    eop_q <= tx_eop;
+  end
+
+  assign same_beat = ({tx_cpl_valid, tx_np_valid, tx_p_valid} == valid_q) && (tx_hdr == hdr_q) &&
+      (tx_data == data_q) && (tx_dw_count == dw_count_q) && (tx_eop == eop_q);
+
+  // Keep a first beat on the port until taken, or for SHOW_CYCLES cycles in L0
+  a_first_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      first_waiting && (wait_run < 8'(SHOW_CYCLES - 1)) |=> (link != LINK_L0) || same_beat);
+
+  // Track channels whose first beat left the port untaken in L0, until their ready rises
+  assign ready_now = {tx_cpl_ready, tx_np_ready, tx_p_ready};
+  assign valid_now = {tx_cpl_valid, tx_np_valid, tx_p_valid};
+  assign withdrawn = (first_waiting_q && (link == LINK_L0) && !same_beat) ? valid_q : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      first_waiting_q <= 1'b0;
+      withdrawn_q <= '0;
+    end else begin
+      first_waiting_q <= first_waiting;
+      withdrawn_q <= (withdrawn_q | withdrawn) & ~ready_now;
+    end
+  end
+
+  // Present a withdrawn channel again only after its ready has been high
+  assign new_first = any_valid && !in_tlp && !(first_waiting_q && same_beat);
+
+  a_retry_after_ready :
+  assert property (@(posedge clk) disable iff (rst) new_first |-> (valid_now & withdrawn_q) == '0);
 
   // Presented only with credits
   a_p_credits :
@@ -123,8 +175,9 @@ module bn_tx_arb_chk
 endmodule
 
 bind bn_tx_arb bn_tx_arb_chk #(
-    .DATA_W  (DATA_W),
-    .DW_CNT_W(DW_CNT_W)
+    .DATA_W     (DATA_W),
+    .DW_CNT_W   (DW_CNT_W),
+    .SHOW_CYCLES(SHOW_CYCLES)
 ) u_bn_tx_arb_chk (
     .clk         (clk),
     .rst         (rst),

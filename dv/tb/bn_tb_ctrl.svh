@@ -59,6 +59,7 @@ class bn_ctrl_model #(
   int unsigned tx_low_seen[3];
   int unsigned tx_low_idle[3];
   int unsigned tx_first_checked;
+  int unsigned tx_first_wait;
 
   // Transmit sink
   mailbox #(bn_tlp) tx_mbx;
@@ -128,6 +129,7 @@ class bn_ctrl_model #(
     tx_sop_prev = 1'b0;
     tx_hdr_prev = '0;
     tx_first_checked = 0;
+    tx_first_wait = 0;
     tx_in_tlp = 1'b0;
     tx_p_taken = 0;
     tx_stall_cycles = 0;
@@ -369,8 +371,7 @@ class bn_ctrl_model #(
   endfunction
 
   // Decide one channel's next ready from its policy and the link alone. It never looks at
-  // the bridge's valids, because the bridge presents a first beat only on a channel that
-  // was ready in the cycle before, so a ready that waits for valid never rises.
+  // the bridge's valids, as the transmit port rules require of a controller.
   function bit tx_ready_decide(int c, bit gate);
     bit ready;
     tx_free_driven[c] = gate && (tx_ready_pct[c] != 0 || tx_ready_period[c] != 0);
@@ -403,22 +404,25 @@ class bn_ctrl_model #(
   function void tx_ready_check(logic [2:0] valids, logic [2:0] readies);
     bit held;
 
-    // A first beat appears only on a channel that was ready in the cycle before, unless
-    // the same first beat was already presented there
-    if (vif.tx_sop) begin
-      for (int c = 0; c < 3; c++) begin
-        if (!valids[c]) continue;
-        held = tx_valid_prev[c] && tx_sop_prev && tx_hdr_prev == vif.tx_hdr;
-        if (!held) begin
-          tx_first_checked++;
-          if (!tx_ready_prev[c])
-            violation($sformatf(
-                      "first beat presented on channel %0d whose ready was low in the cycle before, header %h",
-                      c,
-                      vif.tx_hdr
-                      ));
-        end
-      end
+    // A first beat that was not taken stays on its channel in L0 until it has been shown for
+    // 16 cycles
+    if (tx_valid_prev != 0 && tx_sop_prev && (tx_valid_prev & tx_ready_prev) == 0 &&
+        tx_first_wait < 16 && vif.link_state == LINK_L0) begin
+      tx_first_checked++;
+      held = valids == tx_valid_prev && vif.tx_sop && tx_hdr_prev == vif.tx_hdr;
+      if (!held)
+        violation($sformatf(
+                  "first beat %h withdrawn from channel mask %b after %0d cycles without being taken",
+                  tx_hdr_prev,
+                  tx_valid_prev,
+                  tx_first_wait
+                  ));
+    end
+    if (valids != 0 && vif.tx_sop && (valids & readies) == 0) begin
+      held = valids == tx_valid_prev && tx_sop_prev && tx_hdr_prev == vif.tx_hdr;
+      tx_first_wait = held ? tx_first_wait + 1 : 1;
+    end else begin
+      tx_first_wait = 0;
     end
 
     // Under a policy that is not held, ready rises within tx_stall_max cycles, valid or not

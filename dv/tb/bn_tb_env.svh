@@ -473,7 +473,7 @@ class bn_env #(
           ctrl[s].rx_queue.size(), ctrl[s].vif.rx_p_ready, ctrl[s].vif.rx_np_ready,
           ctrl[s].vif.rx_cpl_ready);
     end
-    $display("%s: %0d first beats at A and %0d at B checked against the ready of the cycle before",
+    $display("%s: %0d waiting first beats at A and %0d at B checked to stay on the port",
              test_name, ctrl[0].tx_first_checked - base_first[0],
              ctrl[1].tx_first_checked - base_first[1]);
     $display("%s: %0d TLPs and reports matched, %0d checks passed, %0d lost to resets", test_name,

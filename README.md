@@ -101,7 +101,7 @@ targets are the requirements' figures.
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Back-to-back 256-byte posted writes, both directions at link payload rate, clocks 0.5% apart, TX backpressure | at least 99% of offered | 99.95% both directions | `make test` (perf) |
-| Posted write, header in to first beat out | at most 24 egress cycles | 22.2 (A to B), 20.5 (B to A) | `make test` (perf) |
+| Posted write, header in to first beat out | at most 24 egress cycles | 15.0 both directions | `make test` (perf) |
 | 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.6% | `make test` (read_perf) |
 | Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 8.6% (B egress) | `make test` (power) |
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 5.5% and 5.3% | `make test` (power_mixed) |
@@ -274,6 +274,3 @@ not passed on every unit.
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6) took
   an earlier netlist from 97,130 to 93,198 flops but broke the local containment bound at that
   time, so those depths stay at 8.
-- bn_tx presents a first beat only on a channel that was ready in the previous cycle, as the
-  specification states, so a controller that pulses ready for single cycles gets less than full
-  rate.
