@@ -84,15 +84,16 @@ module bn_tx_arb_chk
 
   // Compare the port with the cycle before
   always_ff @(posedge clk) begin
-    valid_q <= {tx_cpl_valid, tx_np_valid, tx_p_valid};
+    valid_q <= valid_now;
     hdr_q <= tx_hdr;
     data_q <= tx_data;
     dw_count_q <= tx_dw_count;
     eop_q <= tx_eop;
   end
 
-  assign same_beat = ({tx_cpl_valid, tx_np_valid, tx_p_valid} == valid_q) && (tx_hdr == hdr_q) &&
-      (tx_data == data_q) && (tx_dw_count == dw_count_q) && (tx_eop == eop_q);
+  assign valid_now = {tx_cpl_valid, tx_np_valid, tx_p_valid};
+  assign same_beat = (valid_now == valid_q) && (tx_hdr == hdr_q) && (tx_data == data_q) &&
+      (tx_dw_count == dw_count_q) && (tx_eop == eop_q);
 
   // Keep a first beat on the port until taken, or for SHOW_CYCLES cycles in L0
   a_first_kept :
@@ -101,7 +102,6 @@ module bn_tx_arb_chk
 
   // Track channels whose first beat left the port untaken in L0, until their ready rises
   assign ready_now = {tx_cpl_ready, tx_np_ready, tx_p_ready};
-  assign valid_now = {tx_cpl_valid, tx_np_valid, tx_p_valid};
   assign withdrawn = (first_waiting_q && (link == LINK_L0) && !same_beat) ? valid_q : '0;
 
   always_ff @(posedge clk) begin
