@@ -629,7 +629,7 @@ Header rewrite at egress
        data
    * - Forwarded completion
      - Completer ID set to ``y_func_id``. Requester ID and Tag restored to
-       the original request's
+       the original request's. EP cleared on a completion without data
    * - Other fields
      - Passed unchanged (Length, byte enables, TC, TD, NS, AT, status, Byte
        Count, Lower Address)

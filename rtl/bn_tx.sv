@@ -185,6 +185,9 @@ module bn_tx
     end
     cpl_push_hdr =
         cpl_with_ids(cpl_in.hdr, cfg.func_id, cpl_in.meta.orig_req_id, cpl_in.meta.orig_tag);
+    if (!hdr_has_data(cpl_in.hdr)) begin
+      cpl_push_hdr[14] = 1'b0;
+    end
   end
 
   assign p_push_need = data_credits(p_in.hdr);

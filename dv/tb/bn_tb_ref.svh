@@ -587,6 +587,7 @@ class bn_ref_model;
     pred.out = cpl.copy();
     pred.out.hdr = cpl_with_ids(cpl.hdr, side[y].cfg.func_id, hdr_req_id(request.hdr),
                                 hdr_req_tag(request.hdr));
+    if (!hdr_has_data(pred.out.hdr)) pred.out.set_ep(1'b0);
     pred.p_snapshot = p_count[x];
     pred.no_wait = hdr_ro(cpl.hdr);
     if (hdr_ido(cpl.hdr)) begin
