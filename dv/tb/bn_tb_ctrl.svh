@@ -41,11 +41,19 @@ class bn_ctrl_model #(
   int unsigned rx_beat;
   bit rx_presenting;
 
+  // Idle cycles drawn between the beats of one TLP, none while the maximum is 0
+  int unsigned rx_beat_gap_min;
+  int unsigned rx_beat_gap_max;
+  int unsigned rx_beat_idle;
+  bit rx_beat_held;
+
   // Transmit ready policy per channel. A percentage of 0 holds ready low, and a nonzero
-  // period raises it for one cycle in every period instead. Under any other policy ready
-  // is low for at most tx_stall_max cycles in a row.
+  // period raises it for one cycle in every period instead, in the cycle whose count from
+  // the opening of the port equals the offset. Under any other policy ready is low for at
+  // most tx_stall_max cycles in a row.
   int unsigned tx_ready_pct[3];
   int unsigned tx_ready_period[3];
+  int unsigned tx_ready_offset[3];
   int unsigned tx_stall_max;
   int unsigned tx_phase[3];
   int unsigned tx_low_run[3];
@@ -72,6 +80,7 @@ class bn_ctrl_model #(
   int unsigned tx_last_cycle;
   int unsigned tx_cut;
   int unsigned tx_first[3];
+  logic [HDR_W-1:0] tx_first_hdr[3];
 
   // Transmit credits
   int unsigned cred_adv[CRED_KINDS];
@@ -114,10 +123,16 @@ class bn_ctrl_model #(
     rx_taken = 0;
     rx_passed = 0;
     rx_presenting = 1'b0;
+    rx_beat_gap_min = 0;
+    rx_beat_gap_max = 0;
+    rx_beat_idle = 0;
+    rx_beat_held = 1'b0;
     foreach (tx_ready_pct[i]) begin
       tx_ready_pct[i] = 100;
       tx_ready_period[i] = 0;
+      tx_ready_offset[i] = 0;
       tx_phase[i] = 0;
+      tx_first_hdr[i] = '0;
       tx_low_run[i] = 0;
       tx_free_driven[i] = 1'b0;
       tx_low_seen[i] = 0;
@@ -206,6 +221,8 @@ class bn_ctrl_model #(
   // Give up the TLP being presented, as when this side is reset
   function void abort_rx();
     rx_presenting = 1'b0;
+    rx_beat_idle = 0;
+    rx_beat_held = 1'b0;
     vif.rx_p_valid   <= 1'b0;
     vif.rx_np_valid  <= 1'b0;
     vif.rx_cpl_valid <= 1'b0;
@@ -262,7 +279,7 @@ class bn_ctrl_model #(
 
   function void rx_step();
     // Retire a transferred beat
-    if (rx_presenting && rx_ready_of(rx_cur.cls())) begin
+    if (rx_presenting && !rx_beat_held && rx_ready_of(rx_cur.cls())) begin
       if (rx_beat == 0) begin
         bn_class_e taken_cls;
         taken_cls = rx_cur.cls();
@@ -276,6 +293,8 @@ class bn_ctrl_model #(
         rx_presenting = 1'b0;
         rx_taken++;
         rx_gap_left = (rx_gap_max == 0) ? 0 : $urandom_range(rx_gap_max);
+      end else if (rx_beat_gap_max != 0) begin
+        rx_beat_idle = $urandom_range(rx_beat_gap_max, rx_beat_gap_min);
       end
     end
 
@@ -326,7 +345,14 @@ class bn_ctrl_model #(
       end
     end
 
-    if (rx_presenting) begin
+    // Hold valid low between beats while a drawn gap lasts
+    rx_beat_held = rx_presenting && rx_beat_idle > 0;
+    if (rx_beat_held) begin
+      rx_beat_idle--;
+      vif.rx_p_valid <= 1'b0;
+      vif.rx_np_valid <= 1'b0;
+      vif.rx_cpl_valid <= 1'b0;
+    end else if (rx_presenting) begin
       rx_drive_beat();
     end else begin
       vif.rx_p_valid <= 1'b0;
@@ -370,6 +396,19 @@ class bn_ctrl_model #(
     cred_pending.push_back(entry);
   endfunction
 
+  // Phase count of the first open cycle, so that ready is high when the count reaches 0
+  function int unsigned phase_start(int c);
+    if (tx_ready_period[c] == 0) return 0;
+    return (tx_ready_period[c] - tx_ready_offset[c] % tx_ready_period[c]) % tx_ready_period[c];
+  endfunction
+
+  // Pulse a channel's ready from the next cycle on, or give it back to the percentage
+  function void set_ready_pulse(int c, int unsigned period, int unsigned offset = 0);
+    tx_ready_period[c] = period;
+    tx_ready_offset[c] = offset;
+    tx_phase[c] = phase_start(c);
+  endfunction
+
   // Decide one channel's next ready from its policy and the link alone. It never looks at
   // the bridge's valids, as the transmit port rules require of a controller.
   function bit tx_ready_decide(int c, bit gate);
@@ -377,7 +416,7 @@ class bn_ctrl_model #(
     tx_free_driven[c] = gate && (tx_ready_pct[c] != 0 || tx_ready_period[c] != 0);
     if (!gate) begin
       tx_low_run[c] = 0;
-      tx_phase[c]   = 0;
+      tx_phase[c]   = phase_start(c);
       return 1'b0;
     end
 
@@ -476,6 +515,7 @@ class bn_ctrl_model #(
           tx_cls = cls;
           tx_in_tlp = 1'b1;
           tx_first[int'(cls)] += 1;
+          tx_first_hdr[int'(cls)] = vif.tx_hdr;
           if (tx_cur.cls() != cls)
             violation($sformatf("TLP on the wrong channel %0d: %s", cls, tx_cur.describe()));
           take_credits(tx_cur);

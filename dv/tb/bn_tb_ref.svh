@@ -302,35 +302,41 @@ class bn_ref_model;
     return tlp.len_dw() == 2 && tlp.addr() [2] == 1'b0;
   endfunction
 
+  // Byte Count of a completion made for a request, from the PCIe completion rules. IO and
+  // configuration completions carry 4 and AtomicOp completions the operand size, which is
+  // half the payload of a CAS.
+  static function logic [11:0] cpl_byte_count_for(bn_tlp request);
+    case (hdr_type(request.hdr))
+      TYPE_IO, TYPE_CFG0, TYPE_CFG1: return 12'd4;
+      TYPE_FETCH_ADD, TYPE_SWAP: return 12'(request.len_dw() * 4);
+      TYPE_CAS: return 12'(request.len_dw() * 2);
+      default:
+      return 12'(read_byte_count(
+          hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
+      ));
+    endcase
+  endfunction
+
   // Completion for a request that ends at its own side
   function bn_tlp completion_for(int x, bn_tlp request, logic [2:0] status, logic [31:0] data[$]);
     bn_tlp cpl;
     logic [6:0] lower_addr;
     logic [3:0] first_be;
-    logic [11:0] byte_count;
 
     // Register reads give the first enabled byte, other requests than reads give 0
     lower_addr = request.addr() [6:0];
     first_be = hdr_first_be(request.hdr);
-    if (!request.is_mem_read() && hdr_type(request.hdr) != TYPE_MEM_LK) lower_addr = 7'd0;
+    if (!request.is_mem_read()) lower_addr = 7'd0;
     else if (status == CPL_SC && first_be != 0)
       lower_addr[1:0] = first_be[0] ? 2'd0 : first_be[1] ? 2'd1 : first_be[2] ? 2'd2 : 2'd3;
-    // Memory reads count their bytes, AtomicOps their operand size, and the rest 4
-    case (hdr_type(request.hdr))
-      TYPE_MEM, TYPE_MEM_LK:
-      byte_count = 12'(read_byte_count(
-          hdr_len_dw(request.hdr), hdr_first_be(request.hdr), hdr_last_be(request.hdr)
-      ));
-      TYPE_FETCH_ADD, TYPE_SWAP: byte_count = 12'(4 * request.len_dw());
-      TYPE_CAS: byte_count = 12'(2 * request.len_dw());
-      default: byte_count = 12'd4;
-    endcase
     cpl = new();
     cpl.hdr = cpl_make(
         data.size() != 0,
         status,
         side[x].cfg.func_id,
-        byte_count,
+        cpl_byte_count_for(
+            request
+        ),
         hdr_req_id(
             request.hdr
         ),
@@ -346,6 +352,8 @@ class bn_ref_model;
           hdr_ido(request.hdr), request.hdr[13:12]
         }
     );
+
+    // Answer a locked read with CplLk
     if (hdr_type(request.hdr) == TYPE_MEM_LK) cpl.hdr[28:24] = TYPE_CPL_LK;
     foreach (data[i]) begin
       for (int b = 0; b < 4; b++) cpl.payload.push_back(data[i][8*b+:8]);
@@ -547,7 +555,7 @@ class bn_ref_model;
     pred.out.set_req_id(side[y].cfg.func_id);
     if (!side[y].cfg.ro_en) pred.out.hdr[13] = 1'b0;
     if (!side[y].cfg.ido_en) pred.out.hdr[18] = 1'b0;
-    if (!hdr_has_data(pred.out.hdr)) pred.out.set_ep(1'b0);
+    if (!hdr_has_data(tlp.hdr)) pred.out.set_ep(1'b0);
     pred.tag_masked = !is_write;
     pred.p_snapshot = p_count[x];
     if (p_last_of_rid[x].exists(int'(hdr_req_id(tlp.hdr))))
