@@ -61,8 +61,8 @@ export MACRO_PLACEMENT_TCL = $(BN_MACRO_PLACEMENT_$(DESIGN_NAME))
 endif
 
 # Timing repair
-# bn_pm repairs hold with a margin, because its flops drive ports directly and one ended 2 ps
-# short at the fast corner after routing. Units with input to output paths keep no margin,
-# because the port budgets leave such a path exactly zero hold slack before routing.
-BN_HOLD_MARGIN_bn_pm = 20
-export HOLD_SLACK_MARGIN ?= $(or $(BN_HOLD_MARGIN_$(DESIGN_NAME)),0)
+# Every unit repairs hold to 10 ps above its requirement, because routing and extraction after
+# the repair took up to 8 ps of hold slack (bn_pm), and a unit repaired to zero ended 0.9 ps
+# short at the fast corner (bn_npt). Port to port paths carry no hold check in a unit alone,
+# so the margin pads none of them.
+export HOLD_SLACK_MARGIN ?= 10

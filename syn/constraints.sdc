@@ -1,9 +1,19 @@
 # Bernina-NTB timing constraints
 
-# User clocks of the two controllers, 450 MHz
+# User clocks of the two controllers
+# Each clock may run at 360 to 455 MHz. Both are timed at 2,220 ps, and the setup uncertainty
+# carries the step to the shortest period.
 set clk_period 2220
 create_clock -name clk_a -period $clk_period [get_ports a_clk]
 create_clock -name clk_b -period $clk_period [get_ports b_clk]
+
+# Clock uncertainty
+# Setup takes 22 ps for the step from 2,220 ps to the 2,198 ps of 455 MHz and 50 ps for the
+# period jitter of the controllers' clocks, for which no figure is given. Hold takes
+# 20 ps for the skew between leaves of a clock tree that is never built here, and for the
+# on-chip variation that no derate covers.
+set_clock_uncertainty -setup 72 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets, as a fraction of the period
 set input_max [expr {0.25 * $clk_period}]
@@ -38,6 +48,14 @@ foreach side {a b} {
   set_output_delay -clock clk_$side -max $output_max $outputs
   set_output_delay -clock clk_$side -min $output_min $outputs
 }
+
+# Drive and load every port as the controller would
+# The controllers sit outside the bridge, so their pins are taken to be about 130 um of wire
+# away. An output then drives 24 fF (the wire at 0.17 fF/um and the controller's own pin),
+# and an input, clocks included, arrives with the 90 ps transition of a BUFx4 into that load
+# at the slow corner.
+set_load 24 [all_outputs]
+set_input_transition 90 [all_inputs]
 
 # Reset inputs
 # The resets have no fixed phase to either clock and reach only the reset synchronizers,
@@ -79,17 +97,22 @@ set crossing_b [bn_crossing_cells {
 # ends at the first stage of a bn_sync (a Gray-coded count, a level or a quasi-static
 # configuration bit), at the set chain of a bn_rst_catch, or at the read register of a
 # dual-clock array built from flops. The set chain reaches its own bn_sync through its set
-# pins, so the first stage of that bn_sync is a receiver too. These paths are held to one
-# period of data path delay, without clock latency. A Gray count then changes at its
-# receiver one bit at a time, and array data have settled before the published count that
-# releases their read has passed the receiver's two synchronizer stages. The lists hold
-# every synchronizer stage, but only the chain and the first stage after it have a path
-# from the other clock.
+# pins, so the first stage of that bn_sync is a receiver too. The lists hold every
+# synchronizer stage, but only the chain and the first stage after it have a path from the
+# other clock.
+# These paths are held to 1,750 ps of data path delay, without clock latency. That is
+# 448 ps short of the shortest source period (2,198 ps), which is left for the source
+# clock's jitter, the clock latencies that the max delay leaves out at both ends and the
+# receiver's setup time. The bits of a Gray count then reach their receivers less than one
+# source period apart, so the count changes there one bit at a time, and array data have
+# settled before the published count that releases their read has passed the receiver's two
+# synchronizer stages.
 # The posted and completion data arrays are fakeregfile macros. Their write pins are timed
 # to wclk and rdata_out from rclk, and their Liberty has no arc from one clock to the
 # other, so they end no crossing path. The same published count guards their reads.
-set_max_delay -ignore_clock_latency -from [get_clocks clk_b] -to $crossing_a $clk_period
-set_max_delay -ignore_clock_latency -from [get_clocks clk_a] -to $crossing_b $clk_period
+set crossing_max 1750
+set_max_delay -ignore_clock_latency -from [get_clocks clk_b] -to $crossing_a $crossing_max
+set_max_delay -ignore_clock_latency -from [get_clocks clk_a] -to $crossing_b $crossing_max
 
 # Skip hold on the same paths
 # The two clock trees are unrelated, so a hold check between them has no meaning.

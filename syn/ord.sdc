@@ -1,8 +1,9 @@
 # Ordering queue timing constraints
 
-# Write and read half clocks, 450 MHz each
+# Write and read half clocks
 # The gated clocks come out of each side's clock gates on that side's clock, so they are
-# declared with the same period and phase and timed synchronously with it.
+# declared with the same period and phase and timed synchronously with it. Every clock is
+# timed at 2,220 ps, with the step to the shortest period (2,198 ps) in the setup uncertainty.
 set clk_period 2220
 create_clock -name wr_clk -period $clk_period [get_ports wr_clk]
 create_clock -name wr_clk_ing -period $clk_period [get_ports wr_clk_ing]
@@ -12,6 +13,10 @@ create_clock -name rd_clk_egr -period $clk_period [get_ports rd_clk_egr]
 
 set wr_clocks [get_clocks {wr_clk wr_clk_ing wr_clk_egr}]
 set rd_clocks [get_clocks {rd_clk rd_clk_egr}]
+
+# Clock uncertainty, as for a one-clock unit laid out alone
+set_clock_uncertainty -setup 72 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets, as for a one-clock unit laid out alone
 set input_max [expr {0.25 * $clk_period}]
@@ -76,6 +81,10 @@ foreach half {wr rd} {
   set_output_delay -clock ${half}_clk -reference_pin $reference -min $output_min $outputs
 }
 
+# Drive and load every port as for a one-clock unit laid out alone
+set_load 12 [all_outputs]
+set_input_transition 50 [all_inputs]
+
 # Collect the crossing registers of one half, and stop if a name no longer matches
 proc bn_crossing_cells {patterns} {
   set cells {}
@@ -108,16 +117,19 @@ set crossing_rd [bn_crossing_cells {
 # them ends at the first stage of a bn_sync (a Gray-coded count or a level) or at the read
 # register of a dual-clock flop array. The other clock's catch of a half's reset enters
 # through a port named for that other half, so its input delay is taken on the clock it comes
-# from. These paths are held to one period of data path delay, without clock latency, as at
-# the top level. A Gray count then changes at its receiver one bit at a time, and array data
-# have settled before the published count that releases their read has passed the
-# receiver's two synchronizer stages.
+# from. These paths are held to 1,750 ps of data path delay, without clock latency, as at the
+# top level. That leaves 448 ps of the shortest source period (2,198 ps) for the source
+# clock's jitter, the clock latencies left out at both ends and the receiver's setup time, so
+# the bits of a Gray count reach their receivers less than one source period apart. The
+# count then changes there one bit at a time, and array data have settled before the
+# published count that releases their read has passed the receiver's two synchronizer stages.
 # The P and Cpl data arrays are fakeregfile_64x64 macros, whose write pins are timed on the
 # write half's gated clocks and whose read pins on the read half's. The macro has no timing
 # arc from its write clock to its read data, so the crossing inside it is not a timing path
 # and rests on the same rule: no word is read before the count that publishes it has crossed.
-set_max_delay -ignore_clock_latency -from $rd_clocks -to $crossing_wr $clk_period
-set_max_delay -ignore_clock_latency -from $wr_clocks -to $crossing_rd $clk_period
+set crossing_max 1750
+set_max_delay -ignore_clock_latency -from $rd_clocks -to $crossing_wr $crossing_max
+set_max_delay -ignore_clock_latency -from $wr_clocks -to $crossing_rd $crossing_max
 
 # Skip hold on the same paths
 # The two clock trees are unrelated, so a hold check between them has no meaning.

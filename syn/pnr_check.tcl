@@ -119,49 +119,86 @@ foreach corner {WC BC} {
   }
 }
 
-# Check the crossings of a unit with two halves
-# Every path from one half's clocks to the other's must end under the max delay of the
-# constraints, and no hold check may cross between them.
+# Check the crossings between two clock domains
+# Every path from one domain's clocks to the other's must end under a max delay of the
+# constraints, with no hold check and no negative slack. Every max delay that the layout ran
+# with must be within the crossing limit of the present constraints, so that a layout run
+# with an older, longer limit fails.
+set crossing_max 1750
 set wr_clocks [get_clocks -quiet {wr_clk*}]
 set rd_clocks [get_clocks -quiet {rd_clk*}]
-if {[llength $wr_clocks] == 0 || [llength $rd_clocks] == 0} {
-  puts "pnr_check: one clock domain, no crossing to check"
+set a_clocks [get_clocks -quiet clk_a]
+set b_clocks [get_clocks -quiet clk_b]
+if {[llength $wr_clocks] > 0 && [llength $rd_clocks] > 0} {
+  set crossings [list "write to read" $wr_clocks $rd_clocks "read to write" $rd_clocks $wr_clocks]
+} elseif {[llength $a_clocks] > 0 && [llength $b_clocks] > 0} {
+  set crossings [list "A to B" $a_clocks $b_clocks "B to A" $b_clocks $a_clocks]
 } else {
-  foreach {direction from to} [list "write to read" $wr_clocks $rd_clocks \
-                                   "read to write" $rd_clocks $wr_clocks] {
-    set ends [find_timing_paths -from $from -to $to -path_delay max \
-      -group_path_count 1000000 -endpoint_path_count 1]
-    set outside 0
-    set worst ""
-    foreach end $ends {
-      if {![$end is_path_delay]} {
-        incr outside
-        if {$outside <= 10} {
-          puts "pnr_check: FAIL $direction crossing at [get_full_name [get_property $end endpoint]] has no max delay"
-        }
+  set crossings {}
+  puts "pnr_check: one clock domain, no crossing to check"
+}
+
+# Read the max delays from the constraints the layout ended with
+# The written file breaks a long command over lines ending in a backslash, and the value is
+# the last word of the command.
+if {[llength $crossings] > 0} {
+  set sdc_text [string map [list "\\\n" " "] [read_text $results/6_final.sdc]]
+  set limits {}
+  foreach line [split $sdc_text "\n"] {
+    if {[string match "set_max_delay *" $line]} {
+      set value [lindex [regexp -all -inline {\S+} $line] end]
+      if {![string is double -strict $value]} {
+        fail "unparsed max delay in 6_final.sdc: [string range $line 0 80]"
+        continue
       }
-      set slack [get_property $end slack]
-      if {$worst eq "" || $slack < $worst} {
-        set worst $slack
+      lappend limits $value
+    }
+  }
+  if {[llength $limits] == 0} {
+    fail "no max delay in 6_final.sdc"
+  } else {
+    set longest [tcl::mathfunc::max {*}$limits]
+    puts [format "pnr_check: %d crossing max delays, the longest %.1f ps, limit %d ps" \
+      [llength $limits] $longest $crossing_max]
+    if {$longest > $crossing_max} {
+      fail "a crossing max delay of $longest ps is over $crossing_max ps"
+    }
+  }
+}
+
+foreach {direction from to} $crossings {
+  set ends [find_timing_paths -from $from -to $to -path_delay max \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  if {[llength $ends] == 0} {
+    fail "no $direction crossing found"
+    continue
+  }
+  set outside 0
+  set worst ""
+  foreach end $ends {
+    if {![$end is_path_delay]} {
+      incr outside
+      if {$outside <= 10} {
+        puts "pnr_check: FAIL $direction crossing at [get_full_name [get_property $end endpoint]] has no max delay"
       }
     }
-    set holds [find_timing_paths -from $from -to $to -path_delay min \
-      -group_path_count 1000 -endpoint_path_count 1]
-    if {[llength $ends] == 0} {
-      fail "no $direction crossing found"
-      continue
+    set slack [get_property $end slack]
+    if {$worst eq "" || $slack < $worst} {
+      set worst $slack
     }
-    puts [format "pnr_check: %s, %d crossing endpoints, worst max delay slack %.1f ps, %d outside the max delay, %d hold checks" \
-      $direction [llength $ends] $worst $outside [llength $holds]]
-    if {$outside != 0} {
-      fail "$outside $direction crossings without a max delay"
-    }
-    if {[llength $holds] != 0} {
-      fail "[llength $holds] $direction crossings with a hold check"
-    }
-    if {$worst < 0} {
-      fail "$direction crossing max delay slack negative"
-    }
+  }
+  set holds [find_timing_paths -from $from -to $to -path_delay min \
+    -group_path_count 1000 -endpoint_path_count 1]
+  puts [format "pnr_check: %s, %d crossing endpoints, worst max delay slack %.1f ps, %d outside the max delay, %d hold checks" \
+    $direction [llength $ends] $worst $outside [llength $holds]]
+  if {$outside != 0} {
+    fail "$outside $direction crossings without a max delay"
+  }
+  if {[llength $holds] != 0} {
+    fail "[llength $holds] $direction crossings with a hold check"
+  }
+  if {$worst < 0} {
+    fail "$direction crossing max delay slack negative"
   }
 }
 

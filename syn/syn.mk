@@ -10,17 +10,19 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
   $(if $(TOP_PARAMS),VERILOG_TOP_PARAMS="$(TOP_PARAMS)")
 
-# Synthesize the full design and time the netlist at the slow corner
+# Synthesize the full design and time the netlist at both corners
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@echo "synth: yosys on $(SYN_DESIGN), log in $(SYN_WORK)/synth.log"
 	$(ORFS) synth > $(SYN_WORK)/synth.log 2>&1 || { tail -40 $(SYN_WORK)/synth.log; exit 1; }
 	@grep -E "Chip area|cells$$" $(SYN_REPORTS)/synth_stat.txt
-	@echo "synth: slow-corner timing, report in $(SYN_WORK)/synth_timing.log"
+	@echo "synth: timing at both corners, report in $(SYN_WORK)/synth_timing.log"
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_report.tcl) RUN_LOG_NAME_STEM=synth_report \
-	  > $(SYN_WORK)/synth_timing.log 2>&1 || { tail -40 $(SYN_WORK)/synth_timing.log; exit 1; }
-	@grep -E "^synth:|^worst slack|slack \(|^Startpoint|^Endpoint|VIOLATED" $(SYN_WORK)/synth_timing.log
+	  > $(SYN_WORK)/synth_timing.log 2>&1 \
+	  || { grep -E "^synth:|^(Startpoint|Endpoint)|VIOLATED" $(SYN_WORK)/synth_timing.log; \
+	    tail -20 $(SYN_WORK)/synth_timing.log; exit 1; }
+	@grep -E "^synth:|slack \(|^Startpoint|^Endpoint|VIOLATED" $(SYN_WORK)/synth_timing.log
 
 # Count cells and flops per unit instance, with the ASAP7 flops of the last make synth
 units:

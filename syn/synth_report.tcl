@@ -1,4 +1,4 @@
-# Slow-corner timing of the synthesized netlist
+# Timing of the synthesized netlist
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
@@ -65,11 +65,80 @@ foreach cell $cells {
 }
 puts "synth: [llength $cells] cells, $flops flops, $rams SRAM macros, $regfiles register file macros"
 
-# Report the worst setup path of each clock
-report_worst_slack -max -digits 1
+# Name what this run cannot see
+puts "synth: not timed before placement: clock tree latency and skew (the clocks are ideal,\
+ and only the clock uncertainty stands for them), wire delay, the buffering of high-fanout\
+ nets, hold buffers and the reset tree"
+if {[llength [get_clocks -quiet {clk_a clk_b}]] == 2} {
+  puts "synth: hold is checked on every register to register path of the top, including the\
+ port to port paths of the units, which their own layouts leave unchecked"
+}
+
+# Report the worst setup path of each clock at the slow corner
 foreach clock [all_clocks] {
   puts "synth: worst setup paths into [get_name $clock]"
-  report_checks -path_delay max -to $clock -format full -digits 1
-  report_checks -path_delay max -to $clock -group_path_count 20 \
+  report_checks -path_delay max -to $clock -scenes WC -format full -digits 1
+  report_checks -path_delay max -to $clock -scenes WC -group_path_count 20 \
     -endpoint_path_count 1 -format end -digits 1
 }
+
+# Count the hold misses of one corner by the kind of endpoint
+# Output ports miss against their hold budget and macro pins against the macro's own hold
+# time. The layout flow pads both with hold buffers, but only in a unit that is laid out.
+proc bn_hold_misses {corner} {
+  set ends [find_timing_paths -path_delay min -scenes $corner -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set counts [dict create "output ports" 0 "macro pins" 0 "register pins" 0]
+  set worst [dict create]
+  foreach end $ends {
+    set pin [get_property $end endpoint]
+    if {[string first / [get_full_name $pin]] < 0} {
+      set kind "output ports"
+    } elseif {[string match fake* [get_property [get_cells -of_objects $pin] ref_name]]} {
+      set kind "macro pins"
+    } else {
+      set kind "register pins"
+    }
+    dict incr counts $kind
+    set slack [get_property $end slack]
+    if {![dict exists $worst $kind] || $slack < [dict get $worst $kind]} {
+      dict set worst $kind $slack
+    }
+  }
+  dict for {kind count} $counts {
+    if {$count > 0} {
+      puts [format "synth: %s hold missed at %d %s, worst %.1f ps" $corner $count \
+        $kind [dict get $worst $kind]]
+    }
+  }
+}
+
+# Check setup and hold at each corner
+if {![info exists ::env(CORNERS)] || [llength $::env(CORNERS)] == 0} {
+  puts "synth: FAIL CORNERS is not set"
+  exit 1
+}
+set negative 0
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  set setup [sta::worst_slack_scene $scene max]
+  set hold [sta::worst_slack_scene $scene min]
+  puts [format "synth: %s worst setup slack %s ps, worst hold slack %s ps" $corner \
+    [sta::format_time $setup 1] [sta::format_time $hold 1]]
+  if {$setup < 0} {
+    puts "synth: FAIL $corner setup slack negative"
+    report_checks -path_delay max -scenes $corner -group_path_count 10 -format end -digits 1
+    incr negative
+  }
+  if {$hold < 0} {
+    puts "synth: FAIL $corner hold slack negative"
+    report_checks -path_delay min -scenes $corner -format full -digits 1
+    bn_hold_misses $corner
+    incr negative
+  }
+}
+if {$negative > 0} {
+  puts "synth: timing failed"
+  exit 1
+}
+puts "synth: timing passed"

@@ -1,6 +1,7 @@
 # Timing constraints of a one-clock unit laid out alone
 
-# Unit clock at 450 MHz
+# Unit clock
+# Timed at 2,220 ps, with the step to the shortest period (2,198 ps) in the setup uncertainty
 set clk_period 2220
 create_clock -name clk -period $clk_period [get_ports clk]
 
@@ -14,6 +15,14 @@ foreach name {clk_ing clk_egr} {
     create_clock -name $name -period $clk_period $port
   }
 }
+
+# Clock uncertainty
+# Setup takes 22 ps for the step to the shortest period and 50 ps for the controllers' clock
+# jitter. Hold takes 20 ps for the skew between this unit's tree and its neighbours' at the
+# top, which a unit laid out alone cannot see, and for the on-chip variation that no derate
+# covers.
+set_clock_uncertainty -setup 72 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets
 # The unit's ports are timed as if they met registers of the neighbouring units, so each
@@ -61,8 +70,16 @@ if {[llength $egr_clock] > 0 && [llength [get_ports -quiet -regexp {p_in\..*}]] 
   set_input_delay -clock clk_egr -reference_pin $egr_reference -min $input_min $queue_inputs
 }
 
-# Leave the hold of port to port paths to the top
+# Drive and load every port as a neighbouring unit would
+# An output drives 12 fF, about 60 um of wire at 0.17 fF/um and a few cell pins, and an input
+# arrives with 50 ps, the transition of a BUFx4 into that load at the slow corner. The gated
+# clock outputs and the clock inputs take the same values.
+set_load 12 [all_outputs]
+set_input_transition 50 [all_inputs]
+
+# Check the hold of port to port paths at the top
 # Such a path meets the neighbouring units' registers at both ends, and the two budgets leave
-# it exactly zero hold slack, so a unit alone would pad each one with buffers that the top
-# does not need. The top-level constraints time these paths whole.
+# it no hold slack beyond its own delay, so a unit alone would pad each one with buffers that
+# the top does not need. make synth checks these paths whole, register to register, at both
+# corners of the top netlist.
 set_false_path -hold -from [all_inputs -no_clocks] -to [all_outputs]
