@@ -1198,6 +1198,15 @@ quarantined tag and is dropped as unexpected. The bridge relies on time
 here. A completer that answers more than two timeout intervals after the
 request can meet a reused tag, so you must not use the bridge with one.
 
+The age counts from the grant of the tag, and the read can still wait in y's
+transmit unit for the NP ready or for credits after that. A read whose tag
+times out while it waits never leaves afterwards. It is removed from the
+transmit unit, and the requester receives only the Completer Abort. The error
+report at y is the usual ERR_CPL_TIMEOUT with the bridge tag, although the
+read never reached the link. A read whose first beat is taken before its tag
+times out is outstanding as usual, and its late completion meets the
+quarantine.
+
 After a reset of y, every tag of direction xy starts quarantined for 8 ticks
 of CPL_TIMEOUT_RESET cycles, whatever software writes to CPL_TIMEOUT in the
 meantime. During that time forwarded reads from x
@@ -1218,6 +1227,10 @@ link-down flush of y left owed a UR completion is orphaned as well. Its owed
 completion is discarded and the tag is then quarantined, so x never receives
 a completion for a read it has forgotten. Non-posted requests from x still queued toward y are
 discarded without a completion when they reach the head of their queue.
+Reads and internal register reads of x that have already left the queue and
+wait in y's transmit unit are discarded there, so neither they nor their
+answers reach y's link or x. The tag of a discarded read is quarantined as
+after a timeout, without a completion or an error report.
 Posted TLPs from x already queued toward y are still delivered.
 Discarded completions of orphaned tags raise no error, but the timeout of an
 orphaned tag raises ERR_CPL_TIMEOUT at y as usual.
@@ -1327,6 +1340,14 @@ If y's bus master enable is clear, forwarded writes toward y are dropped at
 y's egress and counted in y's CNT_PEER_DROP, and forwarded reads toward y
 are refused with a UR completion. Internal operations and completions toward
 y continue.
+
+These egress rules apply to every request held between the head of its queue
+and y's port, including those already waiting in y's transmit unit for a
+ready or for credits. No forwarded request starts at y's port from the second
+cycle after y's bus master enable is sampled clear. A TLP whose first beat
+was taken before that is finished. A refused read that already holds a bridge
+tag is answered through its tag, with the UR completion of a link-down flush,
+and the tag is then quarantined as after a timeout.
 
 Reset of one side
 =================

@@ -436,6 +436,7 @@ late_after_timeout   A late completion after a timeout finds its tag quarantined
 leak_then_burst      Many failed and unaligned reads, then a burst that needs the whole buffer
 link_down            Link-down flush synthesizes UR completions for every outstanding read
 requester_down       Completions of an absent requester are discarded and tags freed
+cancel_held          A cancelled tag gives one UR completion, a second or late cancel changes nothing, an orphaned tag ends silently, a timing-out tag leaves the live vector a cycle early, and every tag returns after its quarantine
 reset_owed           Reset with completions still owed
 random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
@@ -465,9 +466,9 @@ listed apart.
 ============ ============== ====== ================ ======== ======================================================================
 Harness      Task           Mode   Engine           Depth    Properties
 ============ ============== ====== ================ ======== ======================================================================
-bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, owned and free tags add up to NUM_TAGS
+bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, also under cancels of any tag at any time, owned and free tags add up to NUM_TAGS
 bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
-bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 4 ready cycles of link down
+bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 5 ready cycles of link down
 bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
 bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
 bn_ord       two_clock      bmc    abc bmc3         52       P, NP and Cpl leave once and in order and NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3

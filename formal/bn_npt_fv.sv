@@ -9,7 +9,8 @@ module bn_npt_fv
     parameter bit CONTAIN = 1'b0,
     parameter bit COVER = 1'b0,
     parameter int unsigned FREE_BOUND = 28,
-    parameter int unsigned DRAIN_SLACK = 4,
+    // One cycle of the slack is the register on cpl_held
+    parameter int unsigned DRAIN_SLACK = 5,
     // Property groups: tag ownership, return bound
     parameter logic [1:0] CHECKS = 2'b11
 ) (
@@ -23,7 +24,9 @@ module bn_npt_fv
     input logic any_status_bad,
     input logic any_stray,
     input logic any_out_ready,
-    input logic any_contain
+    input logic any_contain,
+    input logic any_cancel,
+    input logic [TAG_IDX_W-1:0] any_cancel_tag
 );
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
@@ -145,6 +148,9 @@ module bn_npt_fv
   always_comb begin
     alloc.valid = req_valid_q;
     alloc.refuse = 1'b0;
+    alloc.cancel = {1'b0, any_cancel};
+    alloc.cancel_tag = '0;
+    alloc.cancel_tag[0] = any_cancel_tag;
     alloc.hdr = '0;
     alloc.hdr[31:24] = 8'h00;
     alloc.hdr[9:0] = {8'd0, req_len_q} + 10'd1;

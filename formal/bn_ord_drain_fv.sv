@@ -482,6 +482,12 @@ module bn_ord_drain_fv
   assign egr.take_class = CLS_P;
   assign egr.take_data = '0;
 
+  // Every granted tag stays in use and bn_tx drops nothing
+  assign alloc.tag_live = '1;
+  assign egr.np_cancel = 1'b0;
+  assign egr.np_cancel_tag = '0;
+  assign egr.np_int_drop = 1'b0;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       tx_held_q <= '0;

@@ -19,6 +19,13 @@ interface bn_egress_if;
   // A forwarded or internal posted TLP has left completely
   logic p_sent;
 
+  // Held reads, checked against their tags and the requester side
+  logic [MAX_TAGS-1:0] tag_live;
+  logic requester_down;
+  logic np_cancel;
+  logic [TAG_IDX_W-1:0] np_cancel_tag;
+  logic np_int_drop;
+
   modport ord(
       output ph_avail,
       output pd_avail,
@@ -28,7 +35,12 @@ interface bn_egress_if;
       input take,
       input take_class,
       input take_data,
-      input p_sent
+      input p_sent,
+      output tag_live,
+      output requester_down,
+      input np_cancel,
+      input np_cancel_tag,
+      input np_int_drop
   );
 
   modport tx(
@@ -40,6 +52,11 @@ interface bn_egress_if;
       output take,
       output take_class,
       output take_data,
-      output p_sent
+      output p_sent,
+      input tag_live,
+      input requester_down,
+      output np_cancel,
+      output np_cancel_tag,
+      output np_int_drop
   );
 endinterface

@@ -326,6 +326,13 @@ module bn_npt
     end
   end
 
-  assign cpl_held = owed_any || ingress_busy || drain_busy;
+  // Register the held level, because it crosses to the requester side's clock
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cpl_held <= 1'b0;
+    end else begin
+      cpl_held <= owed_any || ingress_busy || drain_busy;
+    end
+  end
 
 endmodule

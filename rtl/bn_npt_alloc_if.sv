@@ -10,7 +10,32 @@ interface bn_npt_alloc_if;
   logic [TAG_IDX_W-1:0] tag;
   logic refuse_done;
 
-  modport ord(output valid, output refuse, output hdr, input ready, input tag, input refuse_done);
+  // Tags still in use, and granted reads withdrawn before they left
+  logic [MAX_TAGS-1:0] tag_live;
+  logic [1:0] cancel;
+  logic [1:0][TAG_IDX_W-1:0] cancel_tag;
 
-  modport npt(input valid, input refuse, input hdr, output ready, output tag, output refuse_done);
+  modport ord(
+      output valid,
+      output refuse,
+      output hdr,
+      input ready,
+      input tag,
+      input refuse_done,
+      input tag_live,
+      output cancel,
+      output cancel_tag
+  );
+
+  modport npt(
+      input valid,
+      input refuse,
+      input hdr,
+      output ready,
+      output tag,
+      output refuse_done,
+      output tag_live,
+      input cancel,
+      input cancel_tag
+  );
 endinterface

@@ -160,6 +160,8 @@ module bn_npt_tags
   logic       [     TAG_W-1:0] pend_tag;
   logic                        end_push;
   logic       [       TAG_W:0] release_slot;
+  logic       [  NUM_TAGS-1:0] cancel_hit;
+  logic                        busy_any;
 
   // Decode the request
   assign req_addr = hdr_addr(alloc.hdr);
@@ -308,7 +310,7 @@ module bn_npt_tags
             end
             if (update_valid && update_end && update_tag == TAG_W'(index)) begin
               state_q[index] <= TAG_FREE;
-            end else if (link_contain) begin
+            end else if (link_contain || cancel_hit[index]) begin
               state_q[index] <= TAG_PEND;
               cause_ur_q[index] <= 1'b1;
             end else if (age_q[index] == AGE_W'(AGE_LIMIT)) begin
@@ -344,6 +346,25 @@ module bn_npt_tags
           default: state_q[index] <= TAG_QUAR;
         endcase
       end
+    end
+  end
+
+  // Match reads withdrawn before they left, from bn_ord or from bn_tx
+  always_comb begin
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      cancel_hit[index] = (alloc.cancel[0] && alloc.cancel_tag[0] == TAG_IDX_W'(index)) ||
+                          (alloc.cancel[1] && alloc.cancel_tag[1] == TAG_IDX_W'(index));
+    end
+  end
+
+  // Publish the tags a held read may still leave with. A tag that times out or is flushed at
+  // the end of this cycle is left out already, so a held read is stopped at the same edge as
+  // its tag leaves use.
+  always_comb begin
+    alloc.tag_live = '0;
+    for (int index = 0; index < NUM_TAGS; index++) begin
+      alloc.tag_live[index] = (state_q[index] == TAG_BUSY) && !link_contain &&
+                              (age_q[index] != AGE_W'(AGE_LIMIT));
     end
   end
 
@@ -463,11 +484,20 @@ module bn_npt_tags
 
   // Status
   always_comb begin
-    tags_busy = 1'b0;
-    owed_any  = e2_valid_q || synth_valid;
+    busy_any = 1'b0;
+    owed_any = e2_valid_q || synth_valid;
     for (int index = 0; index < NUM_TAGS; index++) begin
-      if (state_q[index] == TAG_BUSY) tags_busy = 1'b1;
+      if (state_q[index] == TAG_BUSY) busy_any = 1'b1;
       if (state_q[index] == TAG_PEND || state_q[index] == TAG_OWED) owed_any = 1'b1;
+    end
+  end
+
+  // Register the busy level, because it also crosses to the requester side's clock
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tags_busy <= 1'b0;
+    end else begin
+      tags_busy <= busy_any;
     end
   end
 

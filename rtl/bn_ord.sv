@@ -740,6 +740,7 @@ module bn_ord
   ) u_rd_np (
       .clk           (rd_clk),
       .rst           (rd_half_rst),
+      .slot_rst      (rd_rst),
       .stopping      (rd_stopping),
       .published     (np_published_rd),
       .arrived       (np_arrived),
@@ -758,6 +759,10 @@ module bn_ord
       .refuse_done   (alloc.refuse_done),
       .slot_avail    (int_rd_slot.avail),
       .slot_take     (int_rd_slot.take),
+      .tag_live      (alloc.tag_live),
+      .cancel        (alloc.cancel[0]),
+      .cancel_tag    (alloc.cancel_tag[0]),
+      .int_drop      (egr.np_int_drop),
       .out_valid     (np_out.valid),
       .out_ready     (np_out.ready),
       .out_hdr       (np_out.hdr),
@@ -769,6 +774,12 @@ module bn_ord
       .idle          (np_idle),
       .busy          (np_busy)
   );
+
+  // Pass the held-read checks between bn_npt and bn_tx
+  assign egr.tag_live = alloc.tag_live;
+  assign egr.requester_down = rd_requester_down;
+  assign alloc.cancel[1] = egr.np_cancel;
+  assign alloc.cancel_tag[1] = egr.np_cancel_tag;
 
   assign np_out.data = '0;
   assign np_out.sop = 1'b1;

@@ -79,6 +79,7 @@ module bn_ord_chk
     input logic                np_valid,
     input logic                np_ready,
     input logic [   HDR_W-1:0] np_hdr,
+    input logic                np_withdraw,
     input logic                cpl_valid,
     input logic                cpl_ready,
     input logic [   HDR_W-1:0] cpl_hdr,
@@ -315,9 +316,10 @@ module bn_ord_chk
       p_dw_count
   ));
 
+  // A read is withdrawn only when it may no longer leave
   a_np_hold :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
-      np_valid && !np_ready |=> np_valid && $stable(
+      np_valid && !np_ready |=> (np_valid || np_withdraw) && $stable(
       np_hdr
   ));
 
@@ -545,6 +547,7 @@ bind bn_ord bn_ord_chk #(
     .np_valid         (np_out.valid),
     .np_ready         (np_out.ready),
     .np_hdr           (np_out.hdr),
+    .np_withdraw      (u_rd_np.withdraw),
     .cpl_valid        (cpl_out.valid),
     .cpl_ready        (cpl_out.ready),
     .cpl_hdr          (cpl_out.hdr),

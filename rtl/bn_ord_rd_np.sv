@@ -11,6 +11,7 @@ module bn_ord_rd_np
 ) (
     input logic clk,
     input logic rst,
+    input logic slot_rst,
     input logic stopping,
 
     // Queue
@@ -33,6 +34,12 @@ module bn_ord_rd_np
     input  logic                 refuse_done,
     input  logic                 slot_avail,
     output logic                 slot_take,
+
+    // Held reads withdrawn before they leave
+    input  logic [ MAX_TAGS-1:0] tag_live,
+    output logic                 cancel,
+    output logic [TAG_IDX_W-1:0] cancel_tag,
+    input  logic                 int_drop,
 
     // Non-posted stream toward bn_tx
     output logic                 out_valid,
@@ -67,6 +74,10 @@ module bn_ord_rd_np
   logic refuse_q;
   logic out_valid_q;
   logic [NP_CW-1:0] held_q;
+  logic out_dead_q;
+  logic [NP_CW-1:0] spare_q;
+  logic cancel_q;
+  logic [TAG_IDX_W-1:0] cancel_tag_q;
 
   logic [HDR_W-1:0] head_hdr;
   bn_meta_t head_meta;
@@ -78,6 +89,9 @@ module bn_ord_rd_np
   logic load;
   logic refuse_now;
   logic keep;
+  logic out_internal;
+  logic withdraw;
+  logic spare_use;
 
   assign {head_meta, head_hdr} = hdr_rdata;
   assign head_internal = (head_meta.route == ROUTE_INT);
@@ -89,7 +103,7 @@ module bn_ord_rd_np
 
   // Start an internal read on a peer slot, a forwarded one on a tag grant
   assign start_int = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
-      !out_valid_q && head_internal && slot_avail;
+      !out_valid_q && head_internal && (slot_avail || spare_q != '0);
   assign start_alloc = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
       !out_valid_q && !head_internal && (refuse_now || nph_avail != '0);
   assign granted = alloc_valid && alloc_ready;
@@ -160,7 +174,7 @@ module bn_ord_rd_np
   assign alloc_valid = (state_q == NP_ALLOC) && (discard_left_q == '0);
   assign alloc_refuse = refuse_q;
   assign alloc_hdr = head_hdr;
-  assign slot_take = start_int;
+  assign slot_take = start_int && !spare_use;
 
   // Output stage
   always_ff @(posedge clk) begin
@@ -175,12 +189,53 @@ module bn_ord_rd_np
       if (!head_internal) begin
         out_meta.bridge_tag <= alloc_tag;
       end
-    end else if (out_ready) begin
+    end else if (out_ready || withdraw) begin
       out_valid_q <= 1'b0;
     end
   end
 
-  assign out_valid = out_valid_q;
+  // Withdraw a held read once its requester is down, or a forwarded one whose tag left use
+  assign out_internal = (out_meta.route == ROUTE_INT);
+  assign withdraw = out_valid_q && (requester_down || (!out_internal && out_dead_q));
+  assign out_valid = out_valid_q && !withdraw;
+
+  // Keep the tag check sticky, because a timed-out tag can be granted again later
+  always_ff @(posedge clk) begin
+    if (rst || load) begin
+      out_dead_q <= 1'b0;
+    end else if (out_valid_q && !out_internal && !tag_live[out_meta.bridge_tag]) begin
+      out_dead_q <= 1'b1;
+    end
+  end
+
+  // Return the tag of a withdrawn read that is still in use
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cancel_q <= 1'b0;
+      cancel_tag_q <= '0;
+    end else begin
+      cancel_q <= withdraw && !out_internal && tag_live[out_meta.bridge_tag];
+      cancel_tag_q <= out_meta.bridge_tag;
+    end
+  end
+
+  assign cancel = cancel_q;
+  assign cancel_tag = cancel_tag_q;
+
+  // Reuse the peer response slots of discarded internal reads
+  // The giver counts a slot until it sends the answer, so a slot whose read never reaches it,
+  // including one lost in a held reset of this half, stays here. Only this side's own reset
+  // clears the count, as it clears the giver's.
+  assign spare_use = start_int && (spare_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (slot_rst) begin
+      spare_q <= '0;
+    end else begin
+      spare_q <= spare_q + NP_CW'(int_drop) + NP_CW'(withdraw && out_internal) +
+          NP_CW'(rst && out_valid && out_internal && !out_ready) - NP_CW'(spare_use);
+    end
+  end
 
   assign idle = !out_valid_q && (state_q != NP_ALLOC);
   assign busy = (published != retired_q) || !idle;

@@ -140,6 +140,24 @@ module bn_tx
   logic p_sent_q;
   logic p_lost_q;
 
+  // Held requests that may no longer leave
+  logic bus_master_off_q;
+  logic p_cancel;
+  logic np_cancel;
+  logic np_head_killed;
+  logic np_head_dead;
+  logic [TAG_IDX_W-1:0] np_head_tag;
+  logic np_cancel_q;
+  logic [TAG_IDX_W-1:0] np_cancel_tag_q;
+  logic np_int_drop_q;
+
+  // Only the non-posted buffer marks its entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0][TAG_IDX_W-1:0] unmarked_tag;
+  logic [1:0] unmarked_killed;
+  logic [1:0] unmarked_dead;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign link_down = (link == LINK_DOWN);
 
   // Rewrite forwarded requests and completions on entry
@@ -211,6 +229,12 @@ module bn_tx
       .push_internal(p_in.meta.route == ROUTE_INT),
       .push_need    (p_push_need),
       .full         (p_full),
+      .push_tag     ('0),
+      .kill         (1'b0),
+      .tag_live     ('0),
+      .head_tag     (unmarked_tag[0]),
+      .head_killed  (unmarked_killed[0]),
+      .head_dead    (unmarked_dead[0]),
       .pop          (p_pop),
       .head_valid   (head_valid[SRC_P]),
       .head_hdr     (head_hdr[SRC_P]),
@@ -235,7 +259,8 @@ module bn_tx
       .HDR_DEPTH(NP_DEPTH),
       .PAYLOAD_W(1),
       .DW_CNT_W (DW_CNT_W),
-      .NEED_W   (1)
+      .NEED_W   (1),
+      .TAGGED   (1'b1)
   ) u_hold_np (
       .clk          (clk),
       .rst          (rst),
@@ -249,6 +274,12 @@ module bn_tx
       .push_internal(np_in.meta.route == ROUTE_INT),
       .push_need    (1'b0),
       .full         (np_full),
+      .push_tag     (np_in.meta.bridge_tag),
+      .kill         (egr.requester_down),
+      .tag_live     (egr.tag_live),
+      .head_tag     (np_head_tag),
+      .head_killed  (np_head_killed),
+      .head_dead    (np_head_dead),
       .pop          (np_pop),
       .head_valid   (head_valid[SRC_NP]),
       .head_hdr     (head_hdr[SRC_NP]),
@@ -287,6 +318,12 @@ module bn_tx
       .push_internal(1'b0),
       .push_need    (cpl_push_need),
       .full         (cpl_full),
+      .push_tag     ('0),
+      .kill         (1'b0),
+      .tag_live     ('0),
+      .head_tag     (unmarked_tag[1]),
+      .head_killed  (unmarked_killed[1]),
+      .head_dead    (unmarked_dead[1]),
       .pop          (cpl_pop),
       .head_valid   (head_valid[SRC_CPL]),
       .head_hdr     (head_hdr[SRC_CPL]),
@@ -353,8 +390,24 @@ module bn_tx
   assign head_internal[SRC_GEN] = 1'b0;
   assign next_internal[SRC_GEN] = 1'b0;
 
+  // Register the bus master enable for the egress checks
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      bus_master_off_q <= 1'b1;
+    end else begin
+      bus_master_off_q <= !cfg.bus_master_en;
+    end
+  end
+
+  // Cancel a forwarded request that has not started once bus mastering is off, and a read
+  // whose tag left use or whose requester went down
+  assign p_cancel = head_valid[SRC_P] && head_sop[SRC_P] && !head_internal[SRC_P] &&
+      bus_master_off_q;
+  assign np_cancel = head_valid[SRC_NP] &&
+      (np_head_killed || (!head_internal[SRC_NP] && (np_head_dead || bus_master_off_q)));
+
   // Arbitrate and drive the port
-  assign dropping = {2'b00, cpl_dropping, p_dropping};
+  assign dropping = {1'b0, cpl_dropping, np_cancel, p_dropping || p_cancel};
 
   bn_tx_arb #(
       .DATA_W  (DATA_W),
@@ -400,11 +453,12 @@ module bn_tx
 
   // Hand internal operations to bn_regs, posted ones first
   assign p_handoff = head_valid[SRC_P] && head_internal[SRC_P] && !p_dropping;
-  assign np_handoff = head_valid[SRC_NP] && head_internal[SRC_NP] && !p_handoff;
+  assign np_handoff = head_valid[SRC_NP] && head_internal[SRC_NP] && !p_handoff && !np_cancel;
 
   // Discard what is held toward a link that is down
-  assign p_drop = head_valid[SRC_P] && !head_internal[SRC_P] && (link_down || p_dropping);
-  assign np_drop = head_valid[SRC_NP] && !head_internal[SRC_NP] && link_down;
+  assign p_drop = head_valid[SRC_P] && !head_internal[SRC_P] &&
+      (link_down || p_dropping || p_cancel);
+  assign np_drop = head_valid[SRC_NP] && ((!head_internal[SRC_NP] && link_down) || np_cancel);
   assign cpl_drop = head_valid[SRC_CPL] && (link_down || cpl_dropping);
   assign gen_drop = head_valid[SRC_GEN] && link_down;
 
@@ -431,6 +485,23 @@ module bn_tx
   assign np_pop  = taken_src[SRC_NP] || np_handoff || np_drop;
   assign cpl_pop = taken_src[SRC_CPL] || cpl_drop;
   assign gen_pop = taken_src[SRC_GEN] || gen_drop;
+
+  // Report dropped reads, so a tag still in use is returned and a peer slot reused
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      np_cancel_q <= 1'b0;
+      np_cancel_tag_q <= '0;
+      np_int_drop_q <= 1'b0;
+    end else begin
+      np_cancel_q <= np_drop && !head_internal[SRC_NP] && !np_head_dead;
+      np_cancel_tag_q <= np_head_tag;
+      np_int_drop_q <= np_drop && head_internal[SRC_NP];
+    end
+  end
+
+  assign egr.np_cancel = np_cancel_q;
+  assign egr.np_cancel_tag = np_cancel_tag_q;
+  assign egr.np_int_drop = np_int_drop_q;
 
   // Register the internal operation
   always_ff @(posedge clk) begin

@@ -33,7 +33,7 @@ module bn_tx_arb
     input logic [NUM_SRC-1:0]               next_internal,
     input logic [NUM_SRC-1:0][  NEED_W-1:0] next_need,
 
-    // Sources held back while their discard runs
+    // Sources held back while their discard runs, with a first beat not yet taken withdrawn
     input logic [NUM_SRC-1:0] dropping,
 
     // Controller transmit stream and credits
@@ -114,6 +114,8 @@ module bn_tx_arb
   src_e sel_src;
   logic taken;
   logic first_taken;
+  logic withdraw;
+  logic start_shown;
 
   // Output register load
   logic cont_mode;
@@ -171,7 +173,9 @@ module bn_tx_arb
   end
 
   // A first beat is shown only if its channel was ready in the cycle before
-  assign out_shown = out_valid && (in_tlp || (start_ok_q && ready_q[src_chan(out_src)]));
+  assign withdraw = out_valid && !in_tlp && dropping[out_src];
+  assign start_shown = start_ok_q && ready_q[src_chan(out_src)] && !withdraw;
+  assign out_shown = out_valid && (in_tlp || start_shown);
 
   // Keep a started TLP on the port in L1, start new ones only in L0
   assign port_valid = !rst && out_shown && (in_tlp ? !link_down : link_l0);
@@ -282,6 +286,9 @@ module bn_tx_arb
       in_tlp_next = !out_eop;
       out_load = cont_mode ? load_cand.valid : sel_any;
       out_valid_next = out_load;
+    end else if (withdraw) begin
+      out_load = sel_any;
+      out_valid_next = sel_any;
     end else if (want_load) begin
       out_load = 1'b1;
       out_valid_next = 1'b1;

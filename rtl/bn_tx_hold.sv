@@ -7,7 +7,8 @@ module bn_tx_hold
     parameter int unsigned HDR_DEPTH = 2,
     parameter int unsigned PAYLOAD_W = 512,
     parameter int unsigned DW_CNT_W = 5,
-    parameter int unsigned NEED_W = 6
+    parameter int unsigned NEED_W = 6,
+    parameter bit TAGGED = 1'b0
 ) (
     input logic clk,
     input logic rst,
@@ -23,6 +24,16 @@ module bn_tx_hold
     input  logic                 push_internal,
     input  logic [   NEED_W-1:0] push_need,
     output logic                 full,
+
+    // Checks on held reads, used by a tagged buffer only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [TAG_IDX_W-1:0] push_tag,
+    input  logic                 kill,
+    input  logic [ MAX_TAGS-1:0] tag_live,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [TAG_IDX_W-1:0] head_tag,
+    output logic                 head_killed,
+    output logic                 head_dead,
 
     // Head entry
     input  logic                 pop,
@@ -148,5 +159,43 @@ module bn_tx_hold
   assign next_dw_count = ctrl_mem[next_ptr].dw_count;
   assign next_internal = ctrl_mem[next_ptr].internal;
   assign next_need = ctrl_mem[next_ptr].need;
+
+  // Mark held reads that must not leave
+  // Both marks are sticky. A kill covers every entry held or pushed while it is high, and a
+  // dead mark stays after the tag is freed and granted to a later read.
+  if (TAGGED) begin : g_marks
+    logic [TAG_IDX_W-1:0] tag_q[DEPTH];
+    logic [DEPTH-1:0] killed_q;
+    logic [DEPTH-1:0] dead_q;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        killed_q <= '0;
+        dead_q   <= '0;
+        for (int index = 0; index < DEPTH; index++) begin
+          tag_q[index] <= '0;
+        end
+      end else begin
+        for (int index = 0; index < DEPTH; index++) begin
+          if (push && write_ptr == PTR_W'(index)) begin
+            tag_q[index] <= push_tag;
+            killed_q[index] <= kill;
+            dead_q[index] <= !tag_live[push_tag];
+          end else begin
+            killed_q[index] <= killed_q[index] || kill;
+            dead_q[index]   <= dead_q[index] || !tag_live[tag_q[index]];
+          end
+        end
+      end
+    end
+
+    assign head_tag = tag_q[read_ptr];
+    assign head_killed = killed_q[read_ptr];
+    assign head_dead = dead_q[read_ptr];
+  end else begin : g_no_marks
+    assign head_tag = '0;
+    assign head_killed = 1'b0;
+    assign head_dead = 1'b0;
+  end
 
 endmodule

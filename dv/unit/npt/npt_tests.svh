@@ -703,6 +703,99 @@ task automatic test_requester_down();
   end_test("requester_down");
 endtask
 
+// Cancel reads that were granted but never left: a tag in use ends once with a UR completion, a
+// cancel after its timeout or a second cancel changes nothing, and an orphaned tag ends silently
+task automatic test_cancel_held();
+  read_t read;
+  int serials[$];
+  int tags[$];
+  int period;
+  int early_stops;
+  begin_test("cancel_held");
+  period = 64;
+  prescale_r = 24'(period);
+  early_stops = 0;
+  for (int index = 0; index < 3; index++) begin
+    read = make_read(16'h00c1, 10'(index), 64'hc_0000 + 64'(index * 4096), 64, 4'hf, 4'hf);
+    issue(read);
+    serials.push_back(read.serial);
+    tags.push_back(read.bridge_tag);
+  end
+  wait_cycles(2);
+  foreach (tags[index]) begin
+    if (!alloc.tag_live[tags[index]]) fail($sformatf("tag %0d in use but not live", tags[index]));
+  end
+  if (!tags_busy) fail("tags_busy low with reads outstanding");
+
+  // Count every timeout that was not announced in the cycle before
+  fork
+    forever begin
+      @(posedge clk);
+      foreach (tags[index]) begin
+        if (u_dut.u_tags.age_q[tags[index]] == 4'(AGE_TICKS) && alloc.tag_live[tags[index]])
+          early_stops++;
+      end
+    end
+  join_none
+
+  // A cancelled tag sends its UR completion once
+  expect_synth(serials[0], CPL_UR, 1'b0);
+  cancel_tag_r = TAG_IDX_W'(tags[0]);
+  cancel_r = 1'b1;
+  wait_cycles(1);
+  cancel_r = 1'b0;
+  if (alloc.tag_live[tags[0]]) fail("cancelled tag still live");
+  wait_cycles(5);
+  cancel_r = 1'b1;
+  wait_cycles(1);
+  cancel_r = 1'b0;
+  settle();
+
+  // A read that times out is not cancelled again
+  expect_synth(serials[1], CPL_CA, 1'b1);
+  expect_synth(serials[2], CPL_CA, 1'b1);
+  wait_cycles(int'(AGE_TICKS + 1) * period);
+  if (alloc.tag_live[tags[1]] || alloc.tag_live[tags[2]]) fail("timed-out tag still live");
+  cancel_tag_r = TAG_IDX_W'(tags[1]);
+  cancel_r = 1'b1;
+  wait_cycles(1);
+  cancel_r = 1'b0;
+  settle();
+
+  // An orphaned tag ends without a completion or a timeout report
+  read = make_read(16'h00c1, 10'h3, 64'hc_4000, 64, 4'hf, 4'hf);
+  issue(read);
+  serials.push_back(read.serial);
+  tags.push_back(read.bridge_tag);
+  requester_down_r = 1'b1;
+  read = reads[serials[3]];
+  read.orphan = 1'b1;
+  reads[serials[3]] = read;
+  wait_cycles(4);
+  expect_synth(serials[3], CPL_UR, 1'b0);
+  cancel_tag_r = TAG_IDX_W'(tags[3]);
+  cancel_r = 1'b1;
+  wait_cycles(1);
+  cancel_r = 1'b0;
+  wait_cycles(10);
+  requester_down_r = 1'b0;
+  settle();
+  disable fork;
+  if (early_stops != 0) fail($sformatf("%0d cycles with a timing-out tag still live", early_stops));
+
+  // Every tag comes back exactly once after its quarantine
+  wait_cycles(int'(AGE_TICKS + 3) * period);
+  forget_tags();
+  serials.delete();
+  for (int index = 0; index < int'(NUM_TAGS); index++) begin
+    read = make_read(16'h00c2, 10'(index), 64'hd_0000 + 64'(index * 64), 16, 4'hf, 4'hf);
+    issue(read, 200);
+    serials.push_back(read.serial);
+  end
+  foreach (serials[index]) complete_split(serials[index], 0);
+  end_test("cancel_held");
+endtask
+
 task automatic test_reset_owed();
   read_t read;
   read_t saved[$];
@@ -978,6 +1071,7 @@ task automatic run_tests();
   if (only == "" || only == "refuse_during_flush") test_refuse_during_flush();
   if (only == "" || only == "refuse_slots") test_refuse_slots();
   if (only == "" || only == "requester_down") test_requester_down();
+  if (only == "" || only == "cancel_held") test_cancel_held();
   if (only == "" || only == "reset_owed") test_reset_owed();
   if (only == "" || only == "random_backpressure") test_random_backpressure();
   if (only == "" || only == "chaos") test_chaos();

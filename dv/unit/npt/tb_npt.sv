@@ -216,6 +216,8 @@ module tb_npt
   // Port drivers
   logic alloc_valid_r = 1'b0;
   logic alloc_refuse_r = 1'b0;
+  logic cancel_r = 1'b0;
+  logic [TAG_IDX_W-1:0] cancel_tag_r = '0;
   logic [HDR_W-1:0] alloc_hdr_r = '0;
   logic link_contain_r = 1'b0;
   logic requester_down_r = 1'b0;
@@ -230,6 +232,8 @@ module tb_npt
   assign alloc.valid = alloc_valid_r;
   assign alloc.refuse = alloc_refuse_r;
   assign alloc.hdr = alloc_hdr_r;
+  assign alloc.cancel = {1'b0, cancel_r};
+  assign alloc.cancel_tag = {TAG_IDX_W'(0), cancel_tag_r};
   assign link_contain = link_contain_r;
   assign requester_down = requester_down_r;
   assign rst = rst_r;
