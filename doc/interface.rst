@@ -1343,9 +1343,9 @@ y continue.
 
 These egress rules apply to every request held between the head of its queue
 and y's port, including those already waiting in y's transmit unit for a
-ready or for credits. No forwarded request starts at y's port from the second
-cycle after y's bus master enable is sampled clear. A TLP whose first beat
-was taken before that is finished. A refused read that already holds a bridge
+ready or for credits. No forwarded request starts at y's port in a cycle that
+follows a cycle with y's bus master enable clear. A TLP whose first beat was
+taken before that is finished. A refused read that already holds a bridge
 tag is answered through its tag, with the UR completion of a link-down flush,
 and the tag is then quarantined as after a timeout.
 

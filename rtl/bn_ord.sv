@@ -740,7 +740,7 @@ module bn_ord
   ) u_rd_np (
       .clk           (rd_clk),
       .rst           (rd_half_rst),
-      .slot_rst      (rd_rst),
+      .side_rst      (rd_rst),
       .stopping      (rd_stopping),
       .published     (np_published_rd),
       .arrived       (np_arrived),

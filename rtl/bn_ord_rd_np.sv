@@ -11,7 +11,7 @@ module bn_ord_rd_np
 ) (
     input logic clk,
     input logic rst,
-    input logic slot_rst,
+    input logic side_rst,
     input logic stopping,
 
     // Queue
@@ -91,6 +91,7 @@ module bn_ord_rd_np
   logic keep;
   logic out_internal;
   logic withdraw;
+  logic lost;
   logic spare_use;
 
   assign {head_meta, head_hdr} = hdr_rdata;
@@ -208,13 +209,17 @@ module bn_ord_rd_np
     end
   end
 
-  // Return the tag of a withdrawn read that is still in use
+  // Return the tag of a read that is withdrawn or lost in a held reset while still in use
+  // These registers and the spare count below are cleared only by this side's own reset, so a
+  // read dropped by a held reset of this half is still reported.
+  assign lost = withdraw || (rst && out_valid && !out_ready);
+
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (side_rst) begin
       cancel_q <= 1'b0;
       cancel_tag_q <= '0;
     end else begin
-      cancel_q <= withdraw && !out_internal && tag_live[out_meta.bridge_tag];
+      cancel_q <= lost && !out_internal && tag_live[out_meta.bridge_tag];
       cancel_tag_q <= out_meta.bridge_tag;
     end
   end
@@ -223,17 +228,15 @@ module bn_ord_rd_np
   assign cancel_tag = cancel_tag_q;
 
   // Reuse the peer response slots of discarded internal reads
-  // The giver counts a slot until it sends the answer, so a slot whose read never reaches it,
-  // including one lost in a held reset of this half, stays here. Only this side's own reset
-  // clears the count, as it clears the giver's.
+  // The giver counts a slot until it sends the answer, so a slot whose read never reaches the
+  // giver stays with this half.
   assign spare_use = start_int && (spare_q != '0);
 
   always_ff @(posedge clk) begin
-    if (slot_rst) begin
+    if (side_rst) begin
       spare_q <= '0;
     end else begin
-      spare_q <= spare_q + NP_CW'(int_drop) + NP_CW'(withdraw && out_internal) +
-          NP_CW'(rst && out_valid && out_internal && !out_ready) - NP_CW'(spare_use);
+      spare_q <= spare_q + NP_CW'(int_drop) + NP_CW'(lost && out_internal) - NP_CW'(spare_use);
     end
   end
 

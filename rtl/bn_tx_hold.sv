@@ -164,17 +164,16 @@ module bn_tx_hold
   // Both marks are sticky. A kill covers every entry held or pushed while it is high, and a
   // dead mark stays after the tag is freed and granted to a later read.
   if (TAGGED) begin : g_marks
-    logic [TAG_IDX_W-1:0] tag_q[DEPTH];
+    // Packed, so that synthesis keeps the reset on every bit rather than making a memory
+    logic [DEPTH-1:0][TAG_IDX_W-1:0] tag_q;
     logic [DEPTH-1:0] killed_q;
     logic [DEPTH-1:0] dead_q;
 
     always_ff @(posedge clk) begin
       if (rst) begin
+        tag_q    <= '0;
         killed_q <= '0;
         dead_q   <= '0;
-        for (int index = 0; index < DEPTH; index++) begin
-          tag_q[index] <= '0;
-        end
       end else begin
         for (int index = 0; index < DEPTH; index++) begin
           if (push && write_ptr == PTR_W'(index)) begin
