@@ -145,7 +145,9 @@ single modules, and the other units contain these submodules, one per file:
      - Completion drain toward the requester and synthesized completions
    * - bn_tx
      - bn_tx_hold
-     - Holding buffer of each egress stream, with one header per TLP
+     - Holding buffer of each egress stream, with one header per TLP, and
+       the marks that keep a held read from leaving once its tag has left use
+       or its requester has gone down
    * - bn_tx
      - bn_tx_arb
      - Round-robin choice among the streams at TLP boundaries, credit
