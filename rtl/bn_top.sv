@@ -464,16 +464,11 @@ module bn_top
   assign a_down_in_b = a_rst_in_b || a_link_down_in_b;
   assign b_down_in_a = b_rst_in_a || b_link_down_in_a;
 
-  // Register the other side's configuration in its own clock before it crosses
-  // The registers load in reset as well, because a side still classifies its requests by the
-  // other side's payload and read sizes while that side is in reset.
-  always_ff @(posedge b_clk) begin
-    a_peer_cfg_raw <= {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
-  end
-
-  always_ff @(posedge a_clk) begin
-    b_peer_cfg_raw <= {a_cfg.bus_master_en, a_cfg.max_payload, a_cfg.max_read_req};
-  end
+  // Quasi-static configuration of the other side, changed by software only while idle
+  // The ports come from the controller's own registers and cross unregistered, because a
+  // register on the other side's clock would hold a stale size while that clock is stopped.
+  assign a_peer_cfg_raw = {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
+  assign b_peer_cfg_raw = {a_cfg.bus_master_en, a_cfg.max_payload, a_cfg.max_read_req};
 
   bn_sync #(
       .WIDTH(7)
