@@ -148,9 +148,10 @@ module bn_npt_fv
   always_comb begin
     alloc.valid = req_valid_q;
     alloc.refuse = 1'b0;
-    alloc.cancel = {1'b0, any_cancel};
-    alloc.cancel_tag = '0;
-    alloc.cancel_tag[0] = any_cancel_tag;
+    alloc.cancel = any_cancel;
+    alloc.cancel_tag = any_cancel_tag;
+    alloc.tx_cancel = 1'b0;
+    alloc.tx_cancel_tag = '0;
     alloc.hdr = '0;
     alloc.hdr[31:24] = 8'h00;
     alloc.hdr[9:0] = {8'd0, req_len_q} + 10'd1;

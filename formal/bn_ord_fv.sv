@@ -576,8 +576,8 @@ module bn_ord_fv
 
   // Every granted tag stays in use and bn_tx drops nothing
   assign alloc.tag_live = '1;
-  assign egr.np_cancel = 1'b0;
-  assign egr.np_cancel_tag = '0;
+  assign alloc.tx_cancel = 1'b0;
+  assign alloc.tx_cancel_tag = '0;
   assign egr.np_int_drop = 1'b0;
 
   always_ff @(posedge rd_clk) begin

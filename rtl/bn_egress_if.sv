@@ -19,11 +19,7 @@ interface bn_egress_if;
   // A forwarded or internal posted TLP has left completely
   logic p_sent;
 
-  // Held reads, checked against their tags and the requester side
-  logic [MAX_TAGS-1:0] tag_live;
-  logic requester_down;
-  logic np_cancel;
-  logic [TAG_IDX_W-1:0] np_cancel_tag;
+  // An internal read was dropped before it reached the register file
   logic np_int_drop;
 
   modport ord(
@@ -36,10 +32,6 @@ interface bn_egress_if;
       input take_class,
       input take_data,
       input p_sent,
-      output tag_live,
-      output requester_down,
-      input np_cancel,
-      input np_cancel_tag,
       input np_int_drop
   );
 
@@ -53,10 +45,6 @@ interface bn_egress_if;
       output take_class,
       output take_data,
       output p_sent,
-      input tag_live,
-      input requester_down,
-      output np_cancel,
-      output np_cancel_tag,
       output np_int_drop
   );
 endinterface

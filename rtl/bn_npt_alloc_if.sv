@@ -10,10 +10,12 @@ interface bn_npt_alloc_if;
   logic [TAG_IDX_W-1:0] tag;
   logic refuse_done;
 
-  // Tags still in use, and granted reads withdrawn before they left
+  // Tags still in use, and granted reads withdrawn before they left, by bn_ord or by bn_tx
   logic [MAX_TAGS-1:0] tag_live;
-  logic [1:0] cancel;
-  logic [1:0][TAG_IDX_W-1:0] cancel_tag;
+  logic cancel;
+  logic [TAG_IDX_W-1:0] cancel_tag;
+  logic tx_cancel;
+  logic [TAG_IDX_W-1:0] tx_cancel_tag;
 
   modport ord(
       output valid,
@@ -36,6 +38,10 @@ interface bn_npt_alloc_if;
       output refuse_done,
       output tag_live,
       input cancel,
-      input cancel_tag
+      input cancel_tag,
+      input tx_cancel,
+      input tx_cancel_tag
   );
+
+  modport tx(input tag_live, output tx_cancel, output tx_cancel_tag);
 endinterface

@@ -352,8 +352,8 @@ module bn_npt_tags
   // Match reads withdrawn before they left, from bn_ord or from bn_tx
   always_comb begin
     for (int index = 0; index < NUM_TAGS; index++) begin
-      cancel_hit[index] = (alloc.cancel[0] && alloc.cancel_tag[0] == TAG_IDX_W'(index)) ||
-                          (alloc.cancel[1] && alloc.cancel_tag[1] == TAG_IDX_W'(index));
+      cancel_hit[index] = (alloc.cancel && alloc.cancel_tag == TAG_IDX_W'(index)) ||
+                          (alloc.tx_cancel && alloc.tx_cancel_tag == TAG_IDX_W'(index));
     end
   end
 

@@ -760,8 +760,8 @@ module bn_ord
       .slot_avail    (int_rd_slot.avail),
       .slot_take     (int_rd_slot.take),
       .tag_live      (alloc.tag_live),
-      .cancel        (alloc.cancel[0]),
-      .cancel_tag    (alloc.cancel_tag[0]),
+      .cancel        (alloc.cancel),
+      .cancel_tag    (alloc.cancel_tag),
       .int_drop      (egr.np_int_drop),
       .out_valid     (np_out.valid),
       .out_ready     (np_out.ready),
@@ -774,12 +774,6 @@ module bn_ord
       .idle          (np_idle),
       .busy          (np_busy)
   );
-
-  // Pass the held-read checks between bn_npt and bn_tx
-  assign egr.tag_live = alloc.tag_live;
-  assign egr.requester_down = rd_requester_down;
-  assign alloc.cancel[1] = egr.np_cancel;
-  assign alloc.cancel_tag[1] = egr.np_cancel_tag;
 
   assign np_out.data = '0;
   assign np_out.sop = 1'b1;

@@ -25,6 +25,10 @@ module bn_tx
     bn_beat_if.dst  cpl_in,
     bn_egress_if.tx egr,
 
+    // Tags of the held reads, and the side that sent them
+    bn_npt_alloc_if.tx tags,
+    input logic peer_down,
+
     // Generated completions
     bn_hdr_if.dst hdr_in,
     bn_slot_if.giver gen_slot,
@@ -275,8 +279,8 @@ module bn_tx
       .push_need    (1'b0),
       .full         (np_full),
       .push_tag     (np_in.meta.bridge_tag),
-      .kill         (egr.requester_down),
-      .tag_live     (egr.tag_live),
+      .kill         (peer_down),
+      .tag_live     (tags.tag_live),
       .head_tag     (np_head_tag),
       .head_killed  (np_head_killed),
       .head_dead    (np_head_dead),
@@ -499,8 +503,8 @@ module bn_tx
     end
   end
 
-  assign egr.np_cancel = np_cancel_q;
-  assign egr.np_cancel_tag = np_cancel_tag_q;
+  assign tags.tx_cancel = np_cancel_q;
+  assign tags.tx_cancel_tag = np_cancel_tag_q;
   assign egr.np_int_drop = np_int_drop_q;
 
   // Register the internal operation

@@ -49,6 +49,6 @@ bind bn_tx bn_tx_hold_chk u_bn_tx_hold_chk (
     .np_start      (tx.np_valid && tx.np_ready),
     .port_hdr      (tx.hdr),
     .bus_master_en (cfg.bus_master_en),
-    .requester_down(egr.requester_down),
-    .tag_live      (egr.tag_live)
+    .requester_down(peer_down),
+    .tag_live      (tags.tag_live)
 );

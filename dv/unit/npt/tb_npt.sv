@@ -232,8 +232,10 @@ module tb_npt
   assign alloc.valid = alloc_valid_r;
   assign alloc.refuse = alloc_refuse_r;
   assign alloc.hdr = alloc_hdr_r;
-  assign alloc.cancel = {1'b0, cancel_r};
-  assign alloc.cancel_tag = {TAG_IDX_W'(0), cancel_tag_r};
+  assign alloc.cancel = cancel_r;
+  assign alloc.cancel_tag = cancel_tag_r;
+  assign alloc.tx_cancel = 1'b0;
+  assign alloc.tx_cancel_tag = '0;
   assign link_contain = link_contain_r;
   assign requester_down = requester_down_r;
   assign rst = rst_r;
