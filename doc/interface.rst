@@ -137,7 +137,8 @@ Ports
 =====
 
 Ports are flat. Every port of side x is prefixed ``x_`` (``a_`` or ``b_``),
-and every port except ``x_rst_n`` is synchronous to ``x_clk``. DW_CNT_W is
+and every port except ``x_rst_n`` is synchronous to ``x_clk``. Each
+``x_clk`` runs at 360 to 455 MHz, independently of the other. DW_CNT_W is
 ``$clog2(DATA_W/32 + 1)``, which is 5 at the default width.
 
 Clock and reset
@@ -322,19 +323,32 @@ Transmit port
 -------------
 
 The bridge raises at most one valid per cycle. It raises a valid for a first
-beat only on a channel whose ready was high in the cycle before, only while
-``x_link_state`` is L0, and only when the transmit credits for the whole TLP
-are available. It may withdraw a first beat that has not been taken (valid
-falls, and another channel's TLP may be presented instead). Every other beat,
-once presented, stays on the bus unchanged until it is taken. Once a first
-beat is taken, no other channel's valid rises until the last beat of that TLP
-is taken. Valid may be low between beats.
+beat only while ``x_link_state`` is L0 and only when the transmit credits for
+the whole TLP are available, whatever the channel's ready. Every valid comes
+from a register, with no path from any ready. Once a first beat is taken, no
+other channel's valid rises until the last beat of that TLP is taken. Valid
+may be low between beats.
+
+A first beat, once presented, stays on the bus unchanged until it is taken
+or until it has been presented for 16 cycles in a row without being taken.
+Only after those 16 cycles, and only when another channel has a TLP ready to
+start, may the bridge withdraw it (valid falls for one cycle, and the next
+channel in round-robin order is presented). A channel whose first beat was
+withdrawn is passed over until its ready has been high in a later cycle, and
+its TLP is then presented again at its round-robin turn. A first beat not yet
+taken also leaves the bus while the link is not in L0, and at once when the
+egress rules cancel its request (Link-down containment, Completion timeout
+and quarantine, Orphaned reads). Its channel is not passed over after such a
+cancel. Every other beat, once presented, stays on the bus unchanged until it
+is taken.
 
 The controller's ready on each transmit channel must not wait for that
-channel's valid. Because a first beat is presented only after a cycle with
-ready high, a controller that raises ready only in answer to a valid never
-receives a TLP on that channel. It may hold ready low for backpressure, but
-must raise it again without waiting for a valid.
+channel's valid. It may hold ready low for backpressure, but must raise it
+again without waiting for a valid. A channel whose ready is high at least
+once in every 16 cycles therefore receives every TLP, and the first beat of
+a channel that is the only one with a TLP to send stays on the bus until it
+is taken. A channel whose ready stays low delays the other channels once, by
+at most 17 cycles.
 
 The first beat of the next TLP can be presented in the cycle after the last
 beat of the current one, so single-beat TLPs can leave every cycle.
@@ -345,9 +359,10 @@ once, even between beats, and the controller must discard a partial TLP.
 
 The three channels are independent streams inside the bridge. A posted TLP is
 never kept off the port by a non-posted request or a completion that is
-waiting for its own ready or credits. Among the channels that have a TLP
-ready to start, the bridge chooses round robin at TLP boundaries. Completions
-that the bridge generates itself leave on the Cpl channel.
+waiting for credits. It waits at most 17 cycles for each one ahead of it in
+round-robin order that is waiting for its ready. Among the channels that have
+a TLP ready to start, the bridge chooses round robin at TLP boundaries.
+Completions that the bridge generates itself leave on the Cpl channel.
 
 Transmit credits
 ----------------
@@ -441,7 +456,8 @@ ERR_STATUS.OVERFLOW. Every event is counted whether or not it is reported.
 ``x_err_hdr`` is the header as received at the receive port. For a timeout it
 is the Completer Abort completion that the bridge synthesized, with the
 requester ID and tag as issued on the link (the issuing side's function ID
-and the bridge tag). Reads that time out on the same age tick are reported
+and the bridge tag). Its completer ID is 0, and its TC and attributes are the
+request's as received. Reads that time out on the same age tick are reported
 one per cycle, lowest bridge tag first. Posted TLPs dropped at egress are counted in
 CNT_PEER_DROP of the egress side and are not reported, because their header
 is no longer held there.
@@ -459,8 +475,9 @@ controller model in the testbench provides all of it.
 * Both controllers are configured with the same max payload size, because the
   bridge never splits a TLP.
 * Its transmit readies do not wait for the bridge's valids (Transmit port).
-* Its credit limits follow the PCIe rules, and it keeps ``x_clk`` running
-  while the link is down unless it also holds ``x_rst_n`` low.
+* Its credit limits follow the PCIe rules.
+* It keeps ``x_clk`` running in L0 and L1, and stops it only while it holds
+  ``x_rst_n`` low.
 * It discards a partial TLP on its transmit port when the link goes down.
 
 TLP handling
@@ -492,9 +509,9 @@ received the TLP.
    * - 1
      - Malformed: a TLP prefix, a type not allowed on its channel (on the
        Cpl channel only Cpl and CplD are allowed), payload dwords received
-       different from Length, a request crossing a 4 KB boundary, a 1-DW
-       request with a nonzero Last BE, or a multi-DW request with a zero
-       First or Last BE
+       different from Length, a memory read or write crossing a 4 KB
+       boundary, a 1-DW memory read or write with a nonzero Last BE, or a
+       multi-DW one with a zero First or Last BE
      - Dropped
      - Dropped, no completion
      - ERR_MALFORMED (also for a completion)
@@ -548,7 +565,8 @@ received the TLP.
 A poisoned write that is forwarded leaves translated, with EP set. Its error
 report still carries the header as received, because the translation stage
 follows the forwarded header one cycle later with a log-only copy of the
-received header, which only the register file uses. EP on a read is ignored.
+received header, which only the register file uses. EP on a read is ignored,
+and the read leaves with EP clear.
 A poisoned completion is forwarded with EP set and raises no error. A UR completion is sent on this side's transmit port from a
 generated-completion slot reserved at admission.
 
@@ -613,10 +631,11 @@ Header rewrite at egress
      - Address translated and format set as above. Requester ID set to
        ``y_func_id``. For a read, Tag set to the bridge tag (bits 9:8 zero).
        RO cleared if ``y_ro_en`` is clear, IDO cleared if ``y_ido_en`` is
-       clear. EP set for a poisoned write
+       clear. EP kept for a poisoned write and cleared on a request without
+       data
    * - Forwarded completion
      - Completer ID set to ``y_func_id``. Requester ID and Tag restored to
-       the original request's
+       the original request's. EP cleared on a completion without data
    * - Other fields
      - Passed unchanged (Length, byte enables, TC, TD, NS, AT, status, Byte
        Count, Lower Address)
@@ -637,9 +656,11 @@ of its request, and carries the completer ID of the side it leaves from.
      - Byte Count
      - Lower Address
    * - Unsupported request at ingress (rows 2 and 3)
-     - Cpl
+     - Cpl, or CplLk for a locked read
      - UR
-     - From Length and byte enables (1 for a zero-length read)
+     - From Length and byte enables for a memory read (1 for a zero-length
+       read). The operand size for an AtomicOp, which is 4 times Length for
+       FetchAdd and Swap and 2 times Length for CAS. 4 for other requests
      - Request address bits 6:0 (bits 1:0 zero) for a memory read, 0 for
        other requests
    * - Local or peer register read
@@ -1020,7 +1041,10 @@ sources are pending, the order of their requests is free. Coalescing works
 per vector. When a request is taken, every pending source mapped to that
 vector is cleared by it, and every source mapped to that vector makes no new
 request for COALESCE cycles. Events in that time merge into one request made
-when the hold-off ends. With COALESCE at 0 there is no hold-off. A doorbell
+when the hold-off ends. With COALESCE at 0 there is no hold-off. A source
+pending when its VEC_MAP entry is rewritten makes its request on the old
+vector, the new one or both. A hold-off in progress ends by the COALESCE
+value of each cycle. A doorbell
 source that is pending when its DB_MASK bit is set makes no request until the
 bit is cleared.
 
@@ -1042,8 +1066,8 @@ egress.
    * - Posted
      - Strictly first in, first out, forwarded and internal alike. RO does not
        let a write pass another. A posted TLP never waits for a non-posted
-       request or a completion, at admission, in the queues or at the
-       transmit port
+       request or a completion at admission or in the queues, and at the
+       transmit port only as bounded in Transmit port
    * - Non-posted
      - Leave in arrival order. A request is put on its stream only after every
        earlier posted TLP has been sent. With IDO set it waits only for the
@@ -1151,8 +1175,9 @@ Tags and buffer reservation
 
 A forwarded read from x is issued on y's link with a bridge tag. Each
 direction has NUM_TAGS tags in a first in, first out free list. When the
-quarantine that follows reset ends, the list holds tags 0 to NUM_TAGS - 1 in
-ascending order. A freed tag joins the tail, after its quarantine if it has
+quarantine that follows reset ends, the tags join the list one per cycle in
+ascending order, and a tag freed meanwhile joins it behind those already
+there. A freed tag joins the tail, after its quarantine if it has
 one, so a tag returns to use as late as possible.
 
 A read is selected only when it gets a tag and buffer space for the worst
@@ -1207,7 +1232,8 @@ read never reached the link. A read whose first beat is taken before its tag
 times out is outstanding as usual, and its late completion meets the
 quarantine.
 
-After a reset of y, every tag of direction xy starts quarantined for 8 ticks
+After a reset of y, whatever the link state, power-up included, every tag of
+direction xy starts quarantined for 8 ticks
 of CPL_TIMEOUT_RESET cycles, whatever software writes to CPL_TIMEOUT in the
 meantime. During that time forwarded reads from x
 toward y are answered with UR at x's ingress (Classification, row 3).
@@ -1255,7 +1281,8 @@ counters stay on the free-running clock. The enables are
 
 Side x is busy while any of the following holds:
 
-* a TLP or internal operation is queued or in flight toward x
+* a TLP or internal operation is queued or in flight toward x, including one
+  that waits at x's transmit port for its ready or credits
 * a completion is stored or owed for a read of x's hosts
 * a generated completion or an MSI-X request of x is pending
 * a read that the bridge issued on x's link is outstanding
@@ -1264,6 +1291,9 @@ Side x is busy while any of the following holds:
 ``x_l1_permit`` is high when the link is L0 or L1, x is not busy, x is not in
 link-down containment, and x has been idle for L1_HYST cycles. Any busy
 condition or datapath request restarts the idle count and drops the permit.
+A TLP taken at x's receive port is a datapath request from its first beat
+until it has left the translation stages, so a write to L1_HYST restarts the
+count, which then runs against the new value.
 Status from y's domain reaches x through synchronizers.
 
 ``x_wake`` rises when the link is L1 and x is busy, and stays high until the
@@ -1319,7 +1349,8 @@ path does. A refused read keeps its non-posted slot until its UR completion
 has left the tracker toward y, so the refusals held for y never outnumber
 NP_DEPTH and always have room. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
 CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
-reads down.
+reads down. Each value of ``x_link_state`` lasts at least 4 cycles of
+``x_clk``, and down lasts at least the local containment bound.
 
 Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
@@ -1365,8 +1396,11 @@ Side y treats a reset of x like a link down of x, with these differences:
 
 * The halves of the two crossings that lie in y's domain enter a held reset,
   and they apply it only at a TLP boundary. Y's transmit port finishes the
-  TLP it has started. The half that receives from y's ingress discards an
-  incomplete TLP and, after release, ignores beats until a start of TLP.
+  TLP it has started.
+* A TLP toward x that is still arriving at y's receive port when the crossing
+  toward x becomes held is lost whole with the crossing, however late its last
+  beat comes. Its channel's ready stays high until that beat (Receive port),
+  no part of it reaches x, and no error is reported for it.
 * While the crossing toward x is held, y's admission reserves nothing in it.
   Posted requests from y toward x are dropped with ERR_PEER_DROP and
   non-posted ones get a UR completion. Local BAR0 accesses at y are served
@@ -1423,16 +1457,16 @@ each side treats the other as unavailable. Local BAR0 accesses at x are served
 from the first cycle its readies are high.
 
 After the handshake, the write half of each crossing reports no room for
-QUIET_CYCLES cycles of its own clock (32 at the default width), so the P and
-NP readies of both sides stay low for that time. A TLP taken while the
-crossing was held, even in its last held cycle, reserved nothing, and its
-header carries a no-reservation mark through the receive and translation
-stages. The write half ignores headers with that mark, and the quiet period
-lets them drain before the first new admission, so a dropped TLP's header is
-never taken as the header of a later TLP.
+QUIET_CYCLES cycles of its own clock (32 at the default width), so neither
+side starts a new TLP on its P or NP channel for that time. A TLP taken while
+the crossing was held, even in its last held cycle, reserved nothing. Its
+header, and the header of a TLP lost as above, carry a no-reservation mark
+through the receive and translation stages, and the write half ignores
+headers with that mark. A dropped or lost TLP's header is therefore never
+taken as the header of a later TLP.
 
-If the reset hit with x's link up, reads from y toward x's link also get UR
-until the post-reset quarantine of that direction ends.
+Reads from y toward x's link also get UR until the post-reset quarantine of
+that direction ends.
 
 Queue storage
 =============
@@ -1512,6 +1546,11 @@ Requests that meet
        one tick of the timeout, as long as the tag ends exactly once
    * - A completion and a link-down flush on one tag in one cycle
      - The completion is taken first, as for a timeout
+   * - A completion taken at y's receive port in the cycle before y's link
+       state reads down, or later
+     - It reaches the tag table 3 cycles after the port, after the flush.
+       It is dropped as unexpected (ERR_UNEXP_CPL at y), and the UR
+       completion of the flush covers its bytes
    * - Completions for link reads and for peer register reads into one
        completion queue
      - The order between the two producers is free. Each keeps its own order

@@ -367,7 +367,9 @@ module bn_top
   logic ab_npt_cpl_held;
   logic ba_npt_cpl_held;
   logic a_tx_gen_pending;
+  logic a_tx_held;
   logic b_tx_gen_pending;
+  logic b_tx_held;
   logic a_tx_p_lost;
   logic b_tx_p_lost;
   logic a_msix_pending;
@@ -388,6 +390,12 @@ module bn_top
   logic b_rst_in_a;
   logic a_rst_held_in_b;
   logic b_rst_held_in_a;
+  logic ab_quarantine_sync;
+  logic ba_quarantine_sync;
+  logic ab_tags_busy_sync;
+  logic ba_tags_busy_sync;
+  logic ab_cpl_held_sync;
+  logic ba_cpl_held_sync;
   logic ab_quarantine_in_a;
   logic ba_quarantine_in_b;
   logic ab_tags_busy_in_a;
@@ -425,7 +433,7 @@ module bn_top
       .clk (a_clk),
       .rst (a_rst),
       .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_link_down_q}),
-      .dout({ab_cpl_held_in_a, ab_tags_busy_in_a, ab_quarantine_in_a, b_link_down_in_a})
+      .dout({ab_cpl_held_sync, ab_tags_busy_sync, ab_quarantine_sync, b_link_down_in_a})
   );
 
   bn_sync #(
@@ -435,7 +443,7 @@ module bn_top
       .clk (b_clk),
       .rst (b_rst),
       .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_link_down_q}),
-      .dout({ba_cpl_held_in_b, ba_tags_busy_in_b, ba_quarantine_in_b, a_link_down_in_b})
+      .dout({ba_cpl_held_sync, ba_tags_busy_sync, ba_quarantine_sync, a_link_down_in_b})
   );
 
   // Catch each side's reset in the other clock. A reset that starts and ends while
@@ -463,6 +471,17 @@ module bn_top
   // synchronizer could be sampled mid-glitch.
   assign a_down_in_b = a_rst_in_b || a_link_down_in_b;
   assign b_down_in_a = b_rst_in_a || b_link_down_in_a;
+
+  // Force the other side's status to its reset values while its reset is caught. Its flops hold
+  // no reset state until its clock has run. The mask and the status are both flops of this clock,
+  // so the busy terms change only at its edges.
+  assign ab_cpl_held_in_a = ab_cpl_held_sync && !b_rst_in_a;
+  assign ab_tags_busy_in_a = ab_tags_busy_sync && !b_rst_in_a;
+  assign ab_quarantine_in_a = ab_quarantine_sync || b_rst_in_a;
+
+  assign ba_cpl_held_in_b = ba_cpl_held_sync && !a_rst_in_b;
+  assign ba_tags_busy_in_b = ba_tags_busy_sync && !a_rst_in_b;
+  assign ba_quarantine_in_b = ba_quarantine_sync || a_rst_in_b;
 
   // Quasi-static configuration of the other side, changed by software only while idle
   // The ports come from the controller's own registers and cross unregistered, because a
@@ -593,6 +612,7 @@ module bn_top
       .rsp_in     (a_reg_rsp.dst),
       .int_op     (a_int_op.src),
       .gen_pending(a_tx_gen_pending),
+      .held       (a_tx_held),
       .p_lost     (a_tx_p_lost),
       .egr_req    (a_tx_egr_req)
   );
@@ -709,6 +729,7 @@ module bn_top
       .rsp_in     (b_reg_rsp.dst),
       .int_op     (b_int_op.src),
       .gen_pending(b_tx_gen_pending),
+      .held       (b_tx_held),
       .p_lost     (b_tx_p_lost),
       .egr_req    (b_tx_egr_req)
   );
@@ -835,7 +856,8 @@ module bn_top
           gen_pending: a_tx_gen_pending,
           msix_pending: a_msix_pending,
           reads_on_link: ba_npt_tags_busy,
-          reads_of_hosts: ab_tags_busy_in_a
+          reads_of_hosts: ab_tags_busy_in_a,
+          held_at_port: a_tx_held
       };
 
   bn_pm #(
@@ -865,7 +887,8 @@ module bn_top
           gen_pending: b_tx_gen_pending,
           msix_pending: b_msix_pending,
           reads_on_link: ab_npt_tags_busy,
-          reads_of_hosts: ba_tags_busy_in_b
+          reads_of_hosts: ba_tags_busy_in_b,
+          held_at_port: b_tx_held
       };
 
   bn_pm #(
