@@ -19,6 +19,9 @@ interface bn_egress_if;
   // A forwarded or internal posted TLP has left completely
   logic p_sent;
 
+  // An internal read was dropped before it reached the register file
+  logic np_int_drop;
+
   modport ord(
       output ph_avail,
       output pd_avail,
@@ -28,7 +31,8 @@ interface bn_egress_if;
       input take,
       input take_class,
       input take_data,
-      input p_sent
+      input p_sent,
+      input np_int_drop
   );
 
   modport tx(
@@ -40,6 +44,7 @@ interface bn_egress_if;
       output take,
       output take_class,
       output take_data,
-      output p_sent
+      output p_sent,
+      output np_int_drop
   );
 endinterface

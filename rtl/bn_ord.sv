@@ -740,6 +740,7 @@ module bn_ord
   ) u_rd_np (
       .clk           (rd_clk),
       .rst           (rd_half_rst),
+      .side_rst      (rd_rst),
       .stopping      (rd_stopping),
       .published     (np_published_rd),
       .arrived       (np_arrived),
@@ -758,6 +759,10 @@ module bn_ord
       .refuse_done   (alloc.refuse_done),
       .slot_avail    (int_rd_slot.avail),
       .slot_take     (int_rd_slot.take),
+      .tag_live      (alloc.tag_live),
+      .cancel        (alloc.cancel),
+      .cancel_tag    (alloc.cancel_tag),
+      .int_drop      (egr.np_int_drop),
       .out_valid     (np_out.valid),
       .out_ready     (np_out.ready),
       .out_hdr       (np_out.hdr),

@@ -484,6 +484,8 @@ module bn_top
   assign ba_quarantine_in_b = ba_quarantine_sync || a_rst_in_b;
 
   // Quasi-static configuration of the other side, changed by software only while idle
+  // The ports come from the controller's own registers and cross unregistered, because a
+  // register on the other side's clock would hold a stale size while that clock is stopped.
   assign a_peer_cfg_raw = {b_cfg.bus_master_en, b_cfg.max_payload, b_cfg.max_read_req};
   assign b_peer_cfg_raw = {a_cfg.bus_master_en, a_cfg.max_payload, a_cfg.max_read_req};
 
@@ -603,6 +605,8 @@ module bn_top
       .np_in      (ba_np_out.dst),
       .cpl_in     (ba_cpl_out.dst),
       .egr        (ba_egress.tx),
+      .tags       (ba_alloc.tx),
+      .peer_down  (b_down_in_a),
       .hdr_in     (a_xlat_hdr_bus.dst),
       .gen_slot   (a_gen_slot.giver),
       .rsp_in     (a_reg_rsp.dst),
@@ -718,6 +722,8 @@ module bn_top
       .np_in      (ab_np_out.dst),
       .cpl_in     (ab_cpl_out.dst),
       .egr        (ab_egress.tx),
+      .tags       (ab_alloc.tx),
+      .peer_down  (a_down_in_b),
       .hdr_in     (b_xlat_hdr_bus.dst),
       .gen_slot   (b_gen_slot.giver),
       .rsp_in     (b_reg_rsp.dst),

@@ -33,7 +33,7 @@ module bn_tx_arb
     input logic [NUM_SRC-1:0]               next_internal,
     input logic [NUM_SRC-1:0][  NEED_W-1:0] next_need,
 
-    // Sources held back while their discard runs
+    // Sources held back while their discard runs, with a first beat not yet taken withdrawn
     input logic [NUM_SRC-1:0] dropping,
 
     // Controller transmit stream and credits
@@ -121,6 +121,7 @@ module bn_tx_arb
   src_e sel_src;
   logic taken;
   logic first_taken;
+  logic cancel_first;
 
   // Output register load
   logic cont_mode;
@@ -177,8 +178,10 @@ module bn_tx_arb
     end
   end
 
-  // Show a loaded first beat whatever the ready, so that a ready high in any later cycle takes it
-  assign out_shown = out_valid && (in_tlp || start_ok_q);
+  // Show a loaded first beat whatever the ready, so that a ready high in any later cycle takes it.
+  // A first beat whose source is discarding it is never shown and leaves the register.
+  assign cancel_first = out_valid && !in_tlp && dropping[out_src];
+  assign out_shown = out_valid && (in_tlp || (start_ok_q && !cancel_first));
 
   // Keep a started TLP on the port in L1, start new ones only in L0
   assign port_valid = !rst && out_shown && (in_tlp ? !link_down : link_l0);
@@ -326,7 +329,7 @@ module bn_tx_arb
       in_tlp_next = !out_eop;
       out_load = cont_mode ? load_cand.valid : sel_any;
       out_valid_next = out_load;
-    end else if (withdraw) begin
+    end else if (withdraw || cancel_first) begin
       out_valid_next = 1'b0;
     end else if (want_load) begin
       out_load = 1'b1;

@@ -24,6 +24,7 @@ module bn_tx_arb_chk
     input logic tx_np_ready,
     input logic tx_cpl_ready,
     input logic in_tlp,
+    input logic cancel_first,
     input logic out_load,
     input logic busy,
 
@@ -98,11 +99,13 @@ module bn_tx_arb_chk
   // Keep a first beat on the port until taken, or for SHOW_CYCLES cycles in L0
   a_first_kept :
   assert property (@(posedge clk) disable iff (rst)
-      first_waiting && (wait_run < 8'(SHOW_CYCLES - 1)) |=> (link != LINK_L0) || same_beat);
+      first_waiting && (wait_run < 8'(SHOW_CYCLES - 1)) |=> (link != LINK_L0) || same_beat ||
+      cancel_first);
 
   // Track channels whose first beat left the port untaken in L0, until their ready rises
   assign ready_now = {tx_cpl_ready, tx_np_ready, tx_p_ready};
-  assign withdrawn = (first_waiting_q && (link == LINK_L0) && !same_beat) ? valid_q : '0;
+  assign withdrawn =
+      (first_waiting_q && (link == LINK_L0) && !same_beat && !cancel_first) ? valid_q : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -194,6 +197,7 @@ bind bn_tx_arb bn_tx_arb_chk #(
     .tx_np_ready (tx.np_ready),
     .tx_cpl_ready(tx.cpl_ready),
     .in_tlp      (in_tlp),
+    .cancel_first(cancel_first),
     .out_load    (out_load),
     .busy        (busy),
     .ph_avail    (ph_avail),
