@@ -68,7 +68,7 @@ DV_RUNS_default := posted:11:posted cross_4k:15:cross_4k perf:19:perf power:25:p
   cpl_glitch_short:60:cpl_glitch_short rr_np_credit:61:rr_np_credit cpl_gap_down:62:cpl_gap_down \
   stopped_reset:63:stopped_reset $(DV_RUNS_REFUSAL) \
   stopped_handshake:65:stopped_handshake hold_late_header:66:hold_late_header \
-  egress_bme_held:67:egress_bme_held
+  egress_bme_held:67:egress_bme_held timeout_at_port:68:timeout_at_port
 DV_RUNS_SWEEP := sweep:31:posted+cross_4k+window_end+rid_miss+cfg_b2b
 DV_RUNS_small := $(DV_RUNS_SWEEP) tags:47:cpl_timeout+read_leak+tags_busy+reads \
   reset_first:54:reset_first_cycle+reset_held_edge stopped_reset:63:stopped_reset \

@@ -377,6 +377,16 @@ class bn_env #(
     ctrl[s].send(tlp);
   endfunction
 
+  // Send a forwarded read that the egress side must refuse with a UR completion
+  function bn_pred send_egress_refused(int s, bn_tlp tlp);
+    bn_pred pred;
+    pred = predict(s, tlp);
+    if (pred.route == ROUTE_FWD) expect_owed(s, tlp, CPL_UR);
+    else sb.add(pred);
+    ctrl[s].send(tlp);
+    return pred;
+  endfunction
+
   // Register read whose value the test states, for registers the model leaves out
   function bn_pred reg_read_expect(int s, logic [12:0] offset, logic [31:0] value);
     bn_pred pred;

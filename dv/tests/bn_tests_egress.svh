@@ -184,7 +184,8 @@
     env.check(env.ctrl[y].tx_first[CLS_P] - p_before == int'(first_pred.met) + int'(second_pred.met),
               $sformatf("side %0d sent %0d posted TLPs, only whole writes of the two", y,
                         env.ctrl[y].tx_first[CLS_P] - p_before));
-    say($sformatf("first write %s", first_pred.met ? "delivered whole" : "lost with the crossing"));
+    say($sformatf("first write %s",
+                  first_pred.met ? string'("delivered whole") : "lost with the crossing"));
     if (!first_pred.met) env.sb.skip_p(x, first_pred.p_snapshot + 1);
     env.sb.forget_optional();
     close_round();
@@ -232,8 +233,27 @@
     return pred;
   endfunction
 
+  localparam int unsigned TIMEOUT_TICK = 32;
+
+  // Reads wait for side B's NP ready in the first round and for its credits in the second
   task test_timeout_at_port();
-    localparam int unsigned TICK = 32;
+    setup();
+    env.reg_write(1, REG_CPL_TIMEOUT, TIMEOUT_TICK);
+    env.drain();
+    env.sb.optional_err[1][ERR_CPL_TIMEOUT] = 1'b1;
+    env.sb.optional_err[1][ERR_UNEXP_CPL] = 1'b1;
+    env.completer_on[1] = 1'b0;
+    timeout_round(1'b0);
+    timeout_round(1'b1);
+
+    // Restore the completer and the timeout
+    env.sb.optional_err[1].delete();
+    env.completer_on[1] = 1'b1;
+    env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
+    env.drain();
+  endtask
+
+  task timeout_round(bit credits);
     bn_pred reads[$];
     int unsigned host_key[int unsigned];
     int unsigned cpl_count[int unsigned];
@@ -247,15 +267,12 @@
     int unsigned answered;
     int unsigned tag;
     int unsigned key;
+    int unsigned base;
     bit ok;
-    setup();
-    env.reg_write(1, REG_CPL_TIMEOUT, TICK);
+    base = credits ? 256 : 0;
     env.reg_write(1, REG_CNT_TIMEOUT, 0);
     env.reg_write(1, REG_CNT_UNEXP_CPL, 0);
     env.drain();
-    env.sb.optional_err[1][ERR_CPL_TIMEOUT] = 1'b1;
-    env.sb.optional_err[1][ERR_UNEXP_CPL] = 1'b1;
-    env.completer_on[1] = 1'b0;
     timeout_answers.delete();
     timeout_answering = 1'b1;
     fork
@@ -263,22 +280,30 @@
     join_none
     log_ports();
 
-    say("three reads wait at side B's transmit port with its NP ready low");
-    env.ctrl[1].tx_ready_pct[1] = 0;
-    for (int k = 0; k < 3; k++) reads.push_back(timeout_read(k, 1'b1));
-    cycles(40 * TICK, 1);
+    say($sformatf("three reads wait at side B's transmit port with its %s",
+                  credits ? string'("non-posted header credits used up") : "NP ready low"));
+    if (credits) hold_credits(1, 2, 0);
+    else env.ctrl[1].tx_ready_pct[1] = 0;
+    for (int k = 0; k < 3; k++) reads.push_back(timeout_read(base + k, 1'b1));
+    cycles(40 * TIMEOUT_TICK, 1);
     early_ca = 0;
     foreach (port_log[0][i])
       if (port_log[0][i].transmit && port_log[0][i].cls == CLS_CPL
           && cpl_status(port_log[0][i].hdr) == CPL_CA)
         early_ca++;
-    env.check(early_ca == 3, $sformatf("side A got %0d Completer Aborts while the reads waited",
-                                       early_ca));
+    say($sformatf("side A got %0d Completer Aborts while the reads waited", early_ca));
 
-    say("NP ready of side B high again, 16 more reads");
-    env.ctrl[1].tx_ready_pct[1] = 100;
-    for (int k = 3; k < 19; k++) reads.push_back(timeout_read(k, 1'b0));
-    env.drain(30000);
+    // Reads held back by credits may wait untagged, so only the ready round counts on timeouts
+    if (!credits) env.check(early_ca == 3, "every read waiting for the NP ready timed out");
+
+    // Send 8 more reads than tags, so that every tag is issued again
+    say($sformatf("%s, %0d more reads", credits ? string'("credits of side B returned") :
+                  "NP ready of side B high again", env.model.num_tags + 8));
+    if (credits) return_credits(1, 2);
+    else env.ctrl[1].tx_ready_pct[1] = 100;
+    for (int k = 0; k < env.model.num_tags + 8; k++)
+      reads.push_back(timeout_read(base + 3 + k, 1'b0));
+    env.drain(60000);
     cycles(600, 1);
     timeout_answering = 1'b0;
     port_log_on = 1'b0;
@@ -360,15 +385,12 @@
               "CNT_UNEXP_CPL of side B counts %0d late completions, all %0d answers",
               env.last_reg_value(1), answered));
 
-    // Restore the completer and the timeout
+    // Forget the reads that never left, and let the last tags leave their quarantine
     env.sb.forget_optional();
-    env.sb.optional_err[1].delete();
     env.model.orphaned[1].delete();
     env.model.read_by_tag[1].delete();
-    env.completer_on[1] = 1'b1;
-    env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
-    cycles(20 * TICK, 1);
-    env.drain();
+    cycles(20 * TIMEOUT_TICK, 1);
+    close_round();
   endtask
 
   // Writes or reads waiting inside side B's transmit unit when its bus master enable falls
@@ -401,13 +423,16 @@
     env.sb.optional_err[0][ERR_UR] = 1'b1;
     for (int reads = 0; reads < 2; reads++) begin
       for (int above = 0; above < 3; above++) begin
-        foreach (delays[d]) bme_round(reads, above, delays[d]);
+        foreach (delays[d]) bme_round(reads, 1'b0, above, delays[d]);
       end
+      bme_round(reads, 1'b1, 0, delays[0]);
+      bme_round(reads, 1'b1, 0, delays[3]);
     end
     env.sb.optional_err[0].delete();
   endtask
 
-  task bme_round(bit reads, int unsigned above, int unsigned delay);
+  // Requests wait for side B's header credits, or for its transmit ready when by_ready is set
+  task bme_round(bit reads, bit by_ready, int unsigned above, int unsigned delay);
     bn_tlp tlp;
     bn_pred pred;
     int kind;
@@ -416,13 +441,16 @@
     bn_class_e cls;
     kind = reads ? 2 : 0;
     cls  = reads ? CLS_NP : CLS_P;
-    say($sformatf("%s with side B's header credits %0d above consumed, credits back %0d cycles after the enable falls",
-                  reads ? "reads" : "writes", above, delay));
+    say($sformatf("%s with side B's %s, %s back %0d cycles after the enable falls",
+                  reads ? string'("reads") : "writes", by_ready ? string'("transmit ready low") :
+                  $sformatf("header credits %0d above consumed", above),
+                  by_ready ? string'("ready") : "credits", delay));
     env.reg_write(1, REG_CNT_PEER_DROP, 0);
     env.drain(4000);
 
     // Send four requests, of which those beyond the credits must never leave
-    hold_credits(1, kind, above);
+    if (by_ready) env.ctrl[1].tx_ready_pct[int'(cls)] = 0;
+    else hold_credits(1, kind, above);
     left_before = env.ctrl[1].tx_first[cls];
     for (int k = 0; k < 4; k++) begin
       tlp = reads ? make_read(0, BAR2 + off(32'h5000 + 64 * k), 16, BAR_2)
@@ -432,10 +460,8 @@
       end else if (!reads) begin
         env.send_egress_drop(0, tlp);
       end else begin
-        pred = env.predict(0, tlp);
+        pred = env.send_egress_refused(0, tlp);
         env.check(pred.route == ROUTE_FWD, "read toward side B is forwarded at ingress");
-        env.expect_owed(0, tlp, CPL_UR);
-        env.ctrl[0].send(tlp);
       end
     end
     cycles(100, 1);
@@ -450,7 +476,8 @@
     env.model.side[1].cfg.bus_master_en = 1'b0;
     env.drive_cfg(1);
     cycles(delay, 1);
-    return_credits(1, kind);
+    if (by_ready) env.ctrl[1].tx_ready_pct[int'(cls)] = 100;
+    else return_credits(1, kind);
     settle(1, 4000);
     bme_watch_on = 1'b0;
     cycles(1, 1);
