@@ -34,7 +34,8 @@
           env.ctrl[s].vif.tx_p_ready}) != 0)) begin
         beat.when = $realtime;
         beat.transmit = 1'b1;
-        beat.cls = env.ctrl[s].vif.tx_p_valid ? CLS_P : env.ctrl[s].vif.tx_np_valid ? CLS_NP : CLS_CPL;
+        beat.cls = env.ctrl[s].vif.tx_p_valid ? CLS_P
+                 : env.ctrl[s].vif.tx_np_valid ? CLS_NP : CLS_CPL;
         beat.hdr = env.ctrl[s].vif.tx_hdr;
         beat.data = env.ctrl[s].vif.tx_data[127:0];
         port_log[s].push_back(beat);
@@ -69,7 +70,7 @@
     env.ctrl[s].cred_delay = 20;
   endfunction
 
-  // Report what a round left unmet, so that the next round starts clean
+  // Report what a round left unmet and start the next one clean
   function void close_round();
     env.sb.report_pending();
     env.sb.flush(0);
@@ -164,7 +165,8 @@
                   int'((last_beat - released) / env.ctrl[y].period_ns), y));
     if (gaps)
       env.check(last_beat - released >= real'(16 + QUIET_CYCLES + 8) * env.ctrl[y].period_ns,
-                $sformatf("last beat taken after the handshake and %0d quiet cycles", QUIET_CYCLES));
+                $sformatf("last beat taken after the handshake and %0d quiet cycles",
+                          QUIET_CYCLES));
 
     // Wait for the second write to leave or be dropped. The first write can only come before it.
     waited = 0;
@@ -181,7 +183,8 @@
                                             y));
     else
       say("second write met the held crossing and was dropped with ERR_PEER_DROP");
-    env.check(env.ctrl[y].tx_first[CLS_P] - p_before == int'(first_pred.met) + int'(second_pred.met),
+    env.check(env.ctrl[y].tx_first[CLS_P] - p_before
+              == int'(first_pred.met) + int'(second_pred.met),
               $sformatf("side %0d sent %0d posted TLPs, only whole writes of the two", y,
                         env.ctrl[y].tx_first[CLS_P] - p_before));
     say($sformatf("first write %s",
@@ -326,7 +329,7 @@
             ok = 1'b1;
         if (!ok) begin
           reused++;
-          say($sformatf("tag %0d left again %0d cycles after its read left, before its completion: %032x",
+          say($sformatf("tag %0d left again %0d cycles after its read, before its answer: %032x",
                         tag, int'((port_log[1][i].when - last_left[tag]) / env.ctrl[1].period_ns),
                         port_log[1][i].hdr));
         end
@@ -393,7 +396,8 @@
     close_round();
   endtask
 
-  // Writes or reads waiting inside side B's transmit unit when its bus master enable falls
+  // Writes or reads waiting inside side B's transmit unit when its bus master enable falls.
+  // The depth of the enable's synchronizer is not visible at the ports, so 8 cycles are allowed.
   localparam int unsigned BME_SYNC_CYCLES = 8;
   bit bme_watch_on;
   int unsigned bme_escaped;
@@ -402,18 +406,28 @@
   // than its synchronizer
   task watch_bme();
     int unsigned clear_for;
+    bit presented;
+    bit shown;
+    logic [HDR_W-1:0] shown_hdr;
     bme_escaped = 0;
     clear_for = 0;
+    shown = 1'b0;
+    shown_hdr = '0;
     while (bme_watch_on) begin
       @(posedge env.ctrl[1].vif.clk);
       clear_for = env.ctrl[1].vif.bus_master_en ? 0 : clear_for + 1;
-      if (clear_for > BME_SYNC_CYCLES && env.ctrl[1].vif.tx_sop
-          && (env.ctrl[1].vif.tx_p_valid || env.ctrl[1].vif.tx_np_valid)) begin
-        if (bme_escaped == 0)
-          say($sformatf("request presented at side B %0d cycles after its bus master enable fell: %032x",
-                        clear_for, env.ctrl[1].vif.tx_hdr));
+      presented = env.ctrl[1].vif.tx_sop
+          && (env.ctrl[1].vif.tx_p_valid || env.ctrl[1].vif.tx_np_valid);
+
+      // Count each first beat once, however long it is presented
+      if (clear_for > BME_SYNC_CYCLES && presented
+          && !(shown && shown_hdr == env.ctrl[1].vif.tx_hdr)) begin
+        say($sformatf("request presented at side B %0d cycles after its enable fell: %032x",
+                      clear_for, env.ctrl[1].vif.tx_hdr));
         bme_escaped++;
       end
+      shown = presented;
+      shown_hdr = env.ctrl[1].vif.tx_hdr;
     end
   endtask
 
@@ -483,7 +497,7 @@
     cycles(1, 1);
     left = env.ctrl[1].tx_first[cls] - left_before;
     env.check(bme_escaped == 0 && left == above, $sformatf(
-              "no request left side B after its bus master enable cleared (%0d presented, %0d left in all)",
+              "no request left side B once its enable was clear (%0d presented, %0d left in all)",
               bme_escaped, left));
     if (!reads) begin
       void'(env.reg_read_expect(1, REG_CNT_PEER_DROP, 4 - above));
