@@ -480,7 +480,8 @@
     end
     cycles(100, 1);
     left = env.ctrl[1].tx_first[cls] - left_before;
-    env.check(left == above, $sformatf("%0d of 4 requests left within the credits", left));
+    env.check(left == above, $sformatf("%0d of 4 requests left before the enable fell, %0d expected",
+                                       left, above));
 
     // Clear the enable, then return the credits
     bme_watch_on = 1'b1;
