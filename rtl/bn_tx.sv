@@ -34,6 +34,7 @@ module bn_tx
     bn_hdr_if.src int_op,
 
     output logic gen_pending,
+    output logic held,
     output logic p_lost,
     output logic egr_req
 );
@@ -124,6 +125,7 @@ module bn_tx
   logic [NUM_SRC-1:0] open_src;
   /* verilator lint_on UNUSEDSIGNAL */
   logic arb_busy;
+  logic arb_held;
 
   // Internal hand-off and discards
   logic p_handoff;
@@ -153,6 +155,10 @@ module bn_tx
     if (!ido_en) begin
       result[18] = 1'b0;
     end
+    // Clear EP on a request without data, which PCIe allows only with a payload
+    if (!hdr_has_data(hdr)) begin
+      result[14] = 1'b0;
+    end
     return result;
   endfunction
 
@@ -179,6 +185,9 @@ module bn_tx
     end
     cpl_push_hdr =
         cpl_with_ids(cpl_in.hdr, cfg.func_id, cpl_in.meta.orig_req_id, cpl_in.meta.orig_tag);
+    if (!hdr_has_data(cpl_in.hdr)) begin
+      cpl_push_hdr[14] = 1'b0;
+    end
   end
 
   assign p_push_need = data_credits(p_in.hdr);
@@ -395,7 +404,8 @@ module bn_tx
       .taken_src    (taken_src),
       .taken_eop    (taken_eop),
       .open_src     (open_src),
-      .busy         (arb_busy)
+      .busy         (arb_busy),
+      .held         (arb_held)
   );
 
   // Hand internal operations to bn_regs, posted ones first
@@ -476,5 +486,8 @@ module bn_tx
   // Report status to bn_pm, from registered state and the input valids only
   assign gen_pending = gen_slots_used;
   assign egr_req = p_push || np_push || cpl_push || arb_busy;
+
+  // Count every TLP held here as work toward this side, also one that waits for its ready
+  assign held = (|head_valid) || arb_held;
 
 endmodule
