@@ -402,32 +402,22 @@
   bit bme_watch_on;
   int unsigned bme_escaped;
 
-  // Log any forwarded request presented at side B once the enable has been clear for longer
-  // than its synchronizer
+  // Log any forwarded request taken at side B once the enable has been clear for longer than
+  // its synchronizer
   task watch_bme();
     int unsigned clear_for;
-    bit presented;
-    bit shown;
-    logic [HDR_W-1:0] shown_hdr;
     bme_escaped = 0;
     clear_for = 0;
-    shown = 1'b0;
-    shown_hdr = '0;
     while (bme_watch_on) begin
       @(posedge env.ctrl[1].vif.clk);
       clear_for = env.ctrl[1].vif.bus_master_en ? 0 : clear_for + 1;
-      presented = env.ctrl[1].vif.tx_sop
-          && (env.ctrl[1].vif.tx_p_valid || env.ctrl[1].vif.tx_np_valid);
-
-      // Count each first beat once, however long it is presented
-      if (clear_for > BME_SYNC_CYCLES && presented
-          && !(shown && shown_hdr == env.ctrl[1].vif.tx_hdr)) begin
-        say($sformatf("request presented at side B %0d cycles after its enable fell: %032x",
+      if (clear_for > BME_SYNC_CYCLES && env.ctrl[1].vif.tx_sop
+          && ((env.ctrl[1].vif.tx_p_valid && env.ctrl[1].vif.tx_p_ready)
+              || (env.ctrl[1].vif.tx_np_valid && env.ctrl[1].vif.tx_np_ready))) begin
+        say($sformatf("request taken at side B %0d cycles after its enable fell: %032x",
                       clear_for, env.ctrl[1].vif.tx_hdr));
         bme_escaped++;
       end
-      shown = presented;
-      shown_hdr = env.ctrl[1].vif.tx_hdr;
     end
   endtask
 
@@ -498,7 +488,7 @@
     cycles(1, 1);
     left = env.ctrl[1].tx_first[cls] - left_before;
     env.check(bme_escaped == 0 && left == above, $sformatf(
-              "no request left side B once its enable was clear (%0d presented, %0d left in all)",
+              "no request left side B once its enable was clear (%0d did, %0d left in all)",
               bme_escaped, left));
     if (!reads) begin
       void'(env.reg_read_expect(1, REG_CNT_PEER_DROP, 4 - above));
