@@ -68,64 +68,74 @@ failed (plain build, seed 31). With the transmit arbiter withdrawing a first
 beat after any cycle in which its ready was low, the first check fired 109
 times in posted (default build, seed 11).
 
-=================== ================================================================================
-Test                Checks
-=================== ================================================================================
-posted              Writes of every size through BAR2 and BAR4 both ways, random gaps, a 512-byte burst
-cross_4k            Requests crossing a 4 KB boundary are malformed and dropped
-perf                Posted throughput and latency at link rate, clocks 0.5% apart, TX backpressure
-power               Clock enable duty at 10% load, L1 permit after the last TLP, wake by a write and a doorbell
-regs                Register reads, doorbells after data writes, masked doorbells, peer scratchpads
-reset_mid           Reset of each side under traffic and an access in the first cycle after release
-credits             Largest legal credit limits and a slow credit return
-xlat_vectors        Translated headers against vectors made with cocotbext-pcie
-window_end          Requests that end at or past a window's end
-rid_miss            Requester-ID table miss with the check on and off
-poison              Poisoned writes under both policies, poisoned register writes
-cfg_b2b             Table, limit and enable writes followed at once by traffic that uses them
-reads               Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
-read_perf           512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
-tx_stall            512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
-tags_busy           Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
-rid_rewrite         Requester-ID table rewrite with IDO completions behind queued writes
-l1_reads            No L1 permit while a read of the side's hosts is outstanding
-link_down           Link down at side B with reads outstanding, traffic toward the down side, link return
-np_arrival          A read released at every offset around the send of the last posted write
-ido_held            IDO read and completion behind a write of their requester held at the TX port, table hit and miss
-ido_fill            One-dword writes of one requester fill the posted queue, then an IDO read, also with the clocks skewed
-split_down          Last part of a split completion after the requester's link went down, and a late completion after the original tag was reused
-down_owed           Link down with completions owed to a requester whose completion ready is low, then a new read
-cpl_timeout         Completion timeout on every tag, late completions dropped and counted, then normal reads
-read_leak           Failed and unaligned reads, then a burst that needs every tag and line
-peer_reads_full     Peer register reads from both hosts while both completion readies are low
-bme_clear           Bus master enable clear at the egress side, writes dropped and counted, internal operations delivered
-msix                MSI-X coalescing, masked doorbells, a doorbell behind data writes
-l1_doorbell         A doorbell, a write and a completion at every offset of the controller's L1 entry
-idle_gaps           Idle gaps of 0 to 40 cycles between TLPs on every channel with clock gating
-cpl_timeout_reset   Reset value of CPL_TIMEOUT in the plain build
-stopped_clock       A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
-power_mixed         Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
-reset_first_cycle   Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
-reset_held_edge     One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period, then an idle reset of each side in which the P and NP readies of both sides rise in the same cycle after at least QUIET_CYCLES low cycles
-down_drain          Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
-l1_every_offset     A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
-reg_upper           One-dword reads of the upper dword of each register pair
-l1_peer_reset       L1 permit of one side while the other side is held in reset
-cpl_flush           Completions with data queued toward a side when its link goes down
-np_discard          Reads queued toward the other side when their requester's link goes down
-cpl_flush_short     Single-beat completions queued toward a side when its link goes down
-credit_tight        Single-beat TLPs back to back against a few header credits
-cpl_glitch          Link down for a few cycles in the middle of a completion
-cpl_glitch_short    Link down for one cycle in the middle of a completion
-gen_burst           Completions made by the bridge queued behind a low completion ready, then sent back to back
-rr_np_credit        A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
-cpl_gap_down        Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
-stopped_reset       A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
-stopped_handshake   A short reset of one side, the other side's clock stopped 0 to 15 of its edges later inside the held-reset handshake, a second whole reset of the first side during the stop, then the restart and clean traffic both ways, for each side (32 rounds, see below)
-refusal_window      Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
-refusal_window_ba   The same with the sides swapped, reads from B and A's link going down
-random              Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
-=================== ================================================================================
+===================== ================================================================================
+Test                  Checks
+===================== ================================================================================
+posted                Writes of every size through BAR2 and BAR4 both ways, random gaps, a 512-byte burst
+cross_4k              Requests crossing a 4 KB boundary are malformed and dropped
+perf                  Posted throughput and latency at link rate, clocks 0.5% apart, TX backpressure
+power                 Clock enable duty at 10% load, L1 permit after the last TLP, wake by a write and a doorbell
+regs                  Register reads, doorbells after data writes, masked doorbells, peer scratchpads
+reset_mid             Reset of each side under traffic and an access in the first cycle after release
+credits               Largest legal credit limits and a slow credit return
+xlat_vectors          Translated headers against vectors made with cocotbext-pcie
+window_end            Requests that end at or past a window's end
+rid_miss              Requester-ID table miss with the check on and off
+poison                Poisoned writes under both policies, poisoned register writes
+cfg_b2b               Table, limit and enable writes followed at once by traffic that uses them
+reads                 Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
+read_perf             512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
+tx_stall              512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
+tags_busy             Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
+rid_rewrite           Requester-ID table rewrite with IDO completions behind queued writes
+l1_reads              No L1 permit while a read of the side's hosts is outstanding
+link_down             Link down at side B with reads outstanding, traffic toward the down side, link return
+np_arrival            A read released at every offset around the send of the last posted write
+ido_held              IDO read and completion behind a write of their requester held at the TX port, table hit and miss
+ido_fill              One-dword writes of one requester fill the posted queue, then an IDO read, also with the clocks skewed
+split_down            Last part of a split completion after the requester's link went down, and a late completion after the original tag was reused
+down_owed             Link down with completions owed to a requester whose completion ready is low, then a new read
+cpl_timeout           Completion timeout on every tag, late completions dropped and counted, then normal reads
+read_leak             Failed and unaligned reads, then a burst that needs every tag and line
+peer_reads_full       Peer register reads from both hosts while both completion readies are low
+bme_clear             Bus master enable clear at the egress side, writes dropped and counted, internal operations delivered
+msix                  MSI-X coalescing, masked doorbells, a doorbell behind data writes
+l1_doorbell           A doorbell, a write and a completion at every offset of the controller's L1 entry
+idle_gaps             Idle gaps of 0 to 40 cycles between TLPs on every channel with clock gating
+cpl_timeout_reset     Reset value of CPL_TIMEOUT in the plain build
+stopped_clock         A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
+power_mixed           Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
+reset_first_cycle     Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
+reset_held_edge       One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period, then an idle reset of each side in which the P and NP readies of both sides rise in the same cycle after at least QUIET_CYCLES low cycles
+down_drain            Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
+l1_every_offset       A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
+reg_upper             One-dword reads of the upper dword of each register pair
+l1_peer_reset         L1 permit of one side while the other side is held in reset
+cpl_flush             Completions with data queued toward a side when its link goes down
+np_discard            Reads queued toward the other side when their requester's link goes down
+cpl_flush_short       Single-beat completions queued toward a side when its link goes down
+credit_tight          Single-beat TLPs back to back against a few header credits
+cpl_glitch            Link down for a few cycles in the middle of a completion
+cpl_glitch_short      Link down for one cycle in the middle of a completion
+gen_burst             Completions made by the bridge queued behind a low completion ready, then sent back to back
+rr_np_credit          A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
+cpl_gap_down          Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
+stopped_reset         A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
+stopped_handshake     A short reset of one side, the other side's clock stopped 0 to 15 of its edges later inside the held-reset handshake, a second whole reset of the first side during the stop, then the restart and clean traffic both ways, for each side (32 rounds, see below)
+refusal_window        Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
+refusal_window_ba     The same with the sides swapped, reads from B and A's link going down
+hold_late_header      A write admitted before a reset of the other side, its last beat after the hold and quiet period, then a second write, both ways, with resets of 1 and 48 to 80 cycles (also in the narrow build at DATA_W 128)
+timeout_at_port       Reads whose tags time out while they wait at the transmit port for its ready, then more reads, never two outstanding with one tag (default and small builds)
+egress_bme_held       Writes and reads held in the transmit unit by credits or by its ready when the bus master enable falls, credits returned 50 to 2,000 cycles later
+egress_requester_down A read and a peer register read held toward B when A's link goes down for 1,000 cycles, neither they nor their answers reach B's link or A (small build)
+cpl_held_l1           A completion held at the requester side's port by its ready, while the link goes to L1, for a peer scratchpad read and a forwarded read
+tx_ready_pulse        Each transmit channel's ready high one cycle in every 2 to 5, whatever valid, eight TLPs each
+ur_cpl_types          UR completions of MRdLk, configuration, IO and AtomicOp requests, their type and Byte Count
+ep_read               Reads received with EP set leave with EP clear, a poisoned write keeps it
+l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
+l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
+random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
+===================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
