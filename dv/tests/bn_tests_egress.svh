@@ -271,6 +271,7 @@
     int unsigned tag;
     int unsigned key;
     int unsigned base;
+    int unsigned waited;
     bit ok;
     base = credits ? 256 : 0;
     env.reg_write(1, REG_CNT_TIMEOUT, 0);
@@ -306,7 +307,12 @@
     else env.ctrl[1].tx_ready_pct[1] = 100;
     for (int k = 0; k < env.model.num_tags + 8; k++)
       reads.push_back(timeout_read(base + 3 + k, 1'b0));
-    env.drain(60000);
+    // Wait for every required completion, since the reads that never left stay optional
+    waited = 0;
+    while ((refusal_open() > 0 || !env.ctrl[0].rx_idle()) && waited < 60000) begin
+      cycles(1, 1);
+      waited++;
+    end
     cycles(600, 1);
     timeout_answering = 1'b0;
     port_log_on = 1'b0;
@@ -337,7 +343,7 @@
       last_left[tag] = port_log[1][i].when;
       env.check(tag < env.model.num_tags, $sformatf("bridge tag %0d below NUM_TAGS", tag));
     end
-    say($sformatf("%0d of the 3 timed-out reads left side B after their timeout", late_sent));
+    say($sformatf("%0d of the 3 reads that waited left side B afterwards", late_sent));
     env.check(reused == 0, $sformatf(
               "no read left side B with a tag outstanding on the link (%0d did)", reused));
 
