@@ -17,7 +17,7 @@ all outputs go under ``build/``.
 ============== ================================================================ ==========================
 Target         What it runs                                                     Passes when
 ============== ================================================================ ==========================
-test-top       Top-level tests, five parameter builds                           Every unlisted test passes
+test-top       Top-level tests, six parameter builds                            Every unlisted test passes
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
@@ -38,12 +38,13 @@ random test). Each simulation runs one or more tests in turn on a
 fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
-The top-level tests run in five builds. The default build has the default
+The top-level tests run in six builds. The default build has the default
 parameters, small has 8 tags, 4 segments and 8 requester-ID entries, large has
 128, 64 and 64, and these three set CPL_TIMEOUT_RESET to 64 so that the read
 quarantine after reset lasts about 512 cycles. The plain build keeps every
 parameter at its default and checks the reset value of CPL_TIMEOUT. The
-macro build runs the macro models (see Macro build). The throughput,
+macro build runs the macro models (see Macro build), and the narrow build
+sets DATA_W to 128 for the posted and held-header tests. The throughput,
 translation and read tests run with the two clocks 0.5% apart.
 
 Each controller model decides its transmit readies from a policy and the link
