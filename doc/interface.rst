@@ -476,8 +476,11 @@ controller model in the testbench provides all of it.
   bridge never splits a TLP.
 * Its transmit readies do not wait for the bridge's valids (Transmit port).
 * Its credit limits follow the PCIe rules.
-* It keeps ``x_clk`` running in L0 and L1, and stops it only while it holds
-  ``x_rst_n`` low.
+* It keeps ``x_clk`` running while ``x_link_state`` is L1, because
+  ``x_wake`` is driven from ``x_clk``. It may stop ``x_clk`` in any other
+  state, with ``x_rst_n`` low or high (Reset of one side).
+* Each value of ``x_link_state`` lasts at least 4 cycles of ``x_clk``, and
+  down lasts at least the local containment bound (Link-down containment).
 * It discards a partial TLP on its transmit port when the link goes down.
 
 TLP handling
@@ -507,11 +510,13 @@ received the TLP.
      - Non-posted request
      - Error
    * - 1
-     - Malformed: a TLP prefix, a type not allowed on its channel (on the
-       Cpl channel only Cpl and CplD are allowed), payload dwords received
-       different from Length, a memory read or write crossing a 4 KB
-       boundary, a 1-DW memory read or write with a nonzero Last BE, or a
-       multi-DW one with a zero First or Last BE
+     - Malformed: a TLP prefix, a known type on another channel than its
+       own, a type other than Cpl, CplD, CplLk and CplDLk on the Cpl
+       channel, a completion with a 4DW header, payload dwords received
+       different from Length, an MRd or MWr crossing a 4 KB boundary, a
+       1-DW MRd or MWr with a nonzero Last BE, or a multi-DW MRd or MWr
+       with a zero First or Last BE. Locked reads (MRdLk) are not checked
+       here and fall to row 2
      - Dropped
      - Dropped, no completion
      - ERR_MALFORMED (also for a completion)
@@ -567,8 +572,11 @@ report still carries the header as received, because the translation stage
 follows the forwarded header one cycle later with a log-only copy of the
 received header, which only the register file uses. EP on a read is ignored,
 and the read leaves with EP clear.
-A poisoned completion is forwarded with EP set and raises no error. A UR completion is sent on this side's transmit port from a
-generated-completion slot reserved at admission.
+A poisoned completion raises no error. It is forwarded with EP set when it
+carries data, and with EP clear when it does not. A CplLk or CplDLk that
+passes row 1 is dropped and raises ERR_UNEXP_CPL, because the bridge never
+forwards a locked read. A UR completion is sent on this side's transmit port
+from a generated-completion slot reserved at admission.
 
 Window arithmetic
 -----------------
@@ -1207,6 +1215,7 @@ A tag is freed exactly once, by the first of:
 * a timeout
 * a link-down flush
 
+Events on one tag that fall in one cycle are ranked in Requests that meet.
 A completion that does not fit is dropped whole without changing the tag and
 raises ERR_UNEXP_CPL at y.
 
@@ -1263,10 +1272,9 @@ orphaned tag raises ERR_CPL_TIMEOUT at y as usual.
 
 X's link state and reset reach y's domain through a synchronizer, so a read
 of x's hosts can still leave at y's port in the cycles before x's down state
-has crossed. The outcome for such a read is free between two cases: its tag
-is orphaned and the completion discarded without an error, or the completion
-finds no tag waiting for it and is dropped as unexpected (CNT_UNEXP_CPL and
-ERR_UNEXP_CPL at y). In both cases nothing reaches x.
+has crossed. Such a read is outstanding as usual. Its tag is orphaned once
+the down state has crossed, and its completion is discarded without an
+error, so nothing reaches x.
 
 Power management
 ================
@@ -1340,17 +1348,17 @@ Link-down containment
 When ``x_link_state`` becomes down, side x enters containment, which ends
 when the link returns to L0. Containment has two parts with separate bounds.
 
-Local containment is bounded in x's cycles, independently of side y. Every
-posted TLP and completion queued toward x is discarded (posted ones are
-counted in x's CNT_PEER_DROP), every read queued toward x is refused, and
-every tag outstanding on x's link is marked as owed a UR completion in one
-cycle. A refusal is taken in the cycle it is offered, whatever y's completion
-path does. A refused read keeps its non-posted slot until its UR completion
-has left the tracker toward y, so the refusals held for y never outnumber
-NP_DEPTH and always have room. It ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
-CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after the link state
-reads down. Each value of ``x_link_state`` lasts at least 4 cycles of
-``x_clk``, and down lasts at least the local containment bound.
+Local containment is bounded in x's cycles, independently of side y. It
+starts in the cycle after the first one in which ``x_link_state`` shows
+down, and every tag outstanding on x's link is marked as owed a UR
+completion in that cycle (the flush). Every posted TLP and completion queued
+toward x is discarded (posted ones are counted in x's CNT_PEER_DROP), and
+every read queued toward x is refused. A refusal is taken in the cycle it is
+offered, whatever y's completion path does. A refused read keeps its
+non-posted slot until its UR completion has left the tracker toward y, so
+the refusals held for y never outnumber NP_DEPTH and always have room. Local
+containment ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
+CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after it starts.
 
 Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
@@ -1380,6 +1388,20 @@ taken before that is finished. A refused read that already holds a bridge
 tag is answered through its tag, with the UR completion of a link-down flush,
 and the tag is then quarantined as after a timeout.
 
+No cancel by these rules or by the requester-down discard (Orphaned reads)
+applies to a request whose first beat is taken in the cycle of the cancel,
+because the valid of a first beat is already low in the cycle in which a
+rule first applies to it. Such a read is outstanding as usual, with its
+normal timeout and quarantine.
+
+A down shorter than Requirements on the controller allows still causes the
+flush. Containment then ends when the link returns to L0, and whatever is
+still queued toward x is delivered. A down of fewer than 4 cycles can also
+be missed in y's domain. Y then does not treat x as down, so reads of x's
+hosts outstanding on y's link are not orphaned and their completions still
+reach x. The testbench drives downs of 1 to 4 cycles inside a completion
+toward x and checks that the traffic after the link returns is exact.
+
 Reset of one side
 =================
 
@@ -1394,21 +1416,24 @@ rising edge of ``x_clk`` after ``x_rst_n`` rises.
 
 Side y treats a reset of x like a link down of x, with these differences:
 
-* The halves of the two crossings that lie in y's domain enter a held reset,
-  and they apply it only at a TLP boundary. Y's transmit port finishes the
-  TLP it has started.
-* A TLP toward x that is still arriving at y's receive port when the crossing
-  toward x becomes held is lost whole with the crossing, however late its last
-  beat comes. Its channel's ready stays high until that beat (Receive port),
-  no part of it reaches x, and no error is reported for it.
+* The halves of the two crossings that lie in y's domain enter a held
+  reset. The write half of the crossing toward x is held at once. The read
+  half of the crossing from x is held only at a TLP boundary, so y's
+  transmit port finishes the TLP it has started.
+* Every TLP toward x that y admitted before the hold and that has not yet
+  entered the crossing is lost whole. This covers a TLP still arriving at
+  y's receive port, however late its last beat comes, and a complete TLP
+  whose header is still in the receive or translation stages. Its channel's
+  ready stays high until the last beat (Receive port), no part of it reaches
+  x, and no error is reported for it.
 * While the crossing toward x is held, y's admission reserves nothing in it.
   Posted requests from y toward x are dropped with ERR_PEER_DROP and
   non-posted ones get a UR completion. Local BAR0 accesses at y are served
   normally.
-* Y's requests that were lost inside x's domain (reads queued toward x or
-  outstanding on x's link, completions on their way back, and peer reads
-  of x's registers) get no completion from the bridge. They end at their
-  requester's completion timeout.
+* Y's requests that were lost as above or inside x's domain (reads queued
+  toward x or outstanding on x's link, completions on their way back, and
+  peer reads of x's registers) get no completion from the bridge. They end
+  at their requester's completion timeout.
 * Reads of x's hosts outstanding on y's link become orphaned (see Orphaned
   reads).
 
@@ -1417,8 +1442,8 @@ leaves its held state only after it has seen the other half pass through its
 reset states, so a value that the other domain holds from before its reset,
 or from before its clock first ran, never releases it. A side whose clock is
 stopped therefore counts as in reset. This covers power-up, when one clock
-can start later than the other, and a controller that stops ``x_clk`` while
-it holds ``x_rst_n`` low. The halves in y's domain stay held until ``x_clk``
+can start later than the other, and a controller that stops ``x_clk``, with
+``x_rst_n`` low or high. The halves in y's domain stay held until ``x_clk``
 runs and x's halves have completed the handshake.
 
 A reset of x is seen in y's domain even if it begins and ends while ``y_clk``
@@ -1544,13 +1569,31 @@ Requests that meet
        expected after it. Because the tick phase is not visible at the ports,
        a reference model should accept either outcome for a completion within
        one tick of the timeout, as long as the tag ends exactly once
-   * - A completion and a link-down flush on one tag in one cycle
-     - The completion is taken first, as for a timeout
-   * - A completion taken at y's receive port in the cycle before y's link
-       state reads down, or later
-     - It reaches the tag table 3 cycles after the port, after the flush.
-       It is dropped as unexpected (ERR_UNEXP_CPL at y), and the UR
-       completion of the flush covers its bytes
+   * - A completion taken at y's receive port near a link-down flush of y,
+       where *t* is the first cycle in which ``y_link_state`` shows down
+     - The completion reaches the tag table 3 cycles after its first beat
+       is taken, and the flush is in cycle *t* + 1. A completion taken in
+       cycle *t* - 3 or earlier is handled before the flush. One taken in
+       cycle *t* - 2 meets the flush and is taken first, as for a timeout.
+       One taken in cycle *t* - 1 or later is dropped as unexpected
+       (ERR_UNEXP_CPL at y), and the UR completion of the flush covers its
+       bytes
+   * - A timeout and a link-down flush of y on one tag, whether its read
+       waits in y's transmit unit or is on the link
+     - A tag that times out no later than the first cycle in which
+       ``y_link_state`` shows down ends with the Completer Abort and
+       ERR_CPL_TIMEOUT at y. A tag that would time out later is flushed,
+       and its read gets the UR completion of the flush without a report
+   * - A timeout and y's bus master enable refusal on one held read
+     - The refusal wins when it reaches the read at least one cycle before
+       its tag times out. The read then gets a UR completion without a
+       report. Otherwise the timeout wins, with the Completer Abort and
+       ERR_CPL_TIMEOUT at y. Held reads are refused one per cycle from the
+       head of the queue, so a reference model should accept either
+       outcome, with exactly one completion
+   * - A timeout and the requester-down discard on one held read
+     - Either may win. No completion reaches x in either case, and
+       ERR_CPL_TIMEOUT is raised at y only when the timeout wins
    * - Completions for link reads and for peer register reads into one
        completion queue
      - The order between the two producers is free. Each keeps its own order
