@@ -510,7 +510,7 @@ received the TLP.
      - Non-posted request
      - Error
    * - 1
-     - Malformed: a TLP prefix, a known type on another channel than its
+     - Malformed: a TLP prefix, a known type on a channel other than its
        own, a type other than Cpl, CplD, CplLk and CplDLk on the Cpl
        channel, a completion with a 4DW header, payload dwords received
        different from Length, an MRd or MWr crossing a 4 KB boundary, a
