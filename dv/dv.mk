@@ -119,7 +119,8 @@ DV_RUNS_large += $(DV_RUNS_RANDOM_large)
 DV_RUNS_default += cpl_held_l1:71:cpl_held_l1 tx_ready_pulse:72:tx_ready_pulse \
   ur_cpl_types:73:ur_cpl_types ep_read:74:ep_read l1_hyst_raise:75:l1_hyst_raise \
   l1_peer_unclocked:76:l1_peer_unclocked l1_unclocked_2:77:l1_peer_unclocked \
-  l1_unclocked_3:78:l1_peer_unclocked l1_unclocked_4:79:l1_peer_unclocked
+  l1_unclocked_3:78:l1_peer_unclocked l1_unclocked_4:79:l1_peer_unclocked \
+  reset_held_writes:80:reset_held_writes
 DV_ARGS_l1_peer_unclocked := +verilator+rand+reset+2 +verilator+seed+76
 DV_ARGS_l1_unclocked_2 := +verilator+rand+reset+2 +verilator+seed+77
 DV_ARGS_l1_unclocked_3 := +verilator+rand+reset+2 +verilator+seed+78 +UNCLOCKED_SIDE=0

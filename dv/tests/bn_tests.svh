@@ -117,6 +117,7 @@ class bn_tests #(
       "ep_read": test_ep_read();
       "l1_hyst_raise": test_l1_hyst_raise();
       "l1_peer_unclocked": test_l1_peer_unclocked();
+      "reset_held_writes": test_reset_held_writes();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

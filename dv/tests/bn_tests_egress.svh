@@ -248,6 +248,7 @@
     env.completer_on[1] = 1'b0;
     timeout_round(1'b0);
     timeout_round(1'b1);
+    for (int n = 0; n < 7; n++) late_leave_round(n, 196 + 8 * n);
 
     // Restore the completer and the timeout
     env.sb.optional_err[1].delete();
@@ -258,21 +259,9 @@
 
   task timeout_round(bit credits);
     bn_pred reads[$];
-    int unsigned host_key[int unsigned];
-    int unsigned cpl_count[int unsigned];
-    realtime last_left[int unsigned];
     int unsigned early_ca;
-    int unsigned ca_seen;
-    int unsigned data_seen;
-    int unsigned wrong_data;
-    int unsigned reused;
-    int unsigned late_sent;
-    int unsigned answered;
-    int unsigned tag;
-    int unsigned key;
     int unsigned base;
     int unsigned waited;
-    bit ok;
     base = credits ? 256 : 0;
     env.reg_write(1, REG_CNT_TIMEOUT, 0);
     env.reg_write(1, REG_CNT_UNEXP_CPL, 0);
@@ -317,6 +306,23 @@
     timeout_answering = 1'b0;
     port_log_on = 1'b0;
     cycles(2, 1);
+    check_timeout_log(reads, 3);
+  endtask
+
+  // Check the logged ports of a timeout round, whose first reads waited at side B's port
+  task check_timeout_log(bn_pred reads[$], int unsigned held);
+    int unsigned host_key[int unsigned];
+    int unsigned cpl_count[int unsigned];
+    realtime last_left[int unsigned];
+    int unsigned ca_seen;
+    int unsigned data_seen;
+    int unsigned wrong_data;
+    int unsigned reused;
+    int unsigned late_sent;
+    int unsigned answered;
+    int unsigned tag;
+    int unsigned key;
+    bit ok;
 
     // Check that no read left side B with a tag whose read is still on the link
     reused = 0;
@@ -324,7 +330,7 @@
     foreach (port_log[1][i]) begin
       if (!port_log[1][i].transmit || port_log[1][i].cls != CLS_NP) continue;
       tag = int'(hdr_req_tag(port_log[1][i].hdr));
-      for (int k = 0; k < 3; k++)
+      for (int k = 0; k < held; k++)
         if (hdr_addr(port_log[1][i].hdr) == reads[k].out.addr()) late_sent++;
       if (last_left.exists(tag)) begin
         ok = 1'b0;
@@ -343,7 +349,7 @@
       last_left[tag] = port_log[1][i].when;
       env.check(tag < env.model.num_tags, $sformatf("bridge tag %0d below NUM_TAGS", tag));
     end
-    say($sformatf("%0d of the 3 reads that waited left side B afterwards", late_sent));
+    say($sformatf("%0d of the %0d reads that waited left side B afterwards", late_sent, held));
     env.check(reused == 0, $sformatf(
               "no read left side B with a tag outstanding on the link (%0d did)", reused));
 
@@ -400,6 +406,84 @@
     env.model.read_by_tag[1].delete();
     cycles(20 * TIMEOUT_TICK, 1);
     close_round();
+  endtask
+
+  // A read leaves side B just before its tag's age reaches the timeout, while the reads
+  // behind it keep every tag in use. Its answer comes 300 to 400 cycles after it left, inside
+  // two timeout intervals, so it must meet the read's own tag and never the next read's.
+  task late_leave_round(int unsigned index, int unsigned delay);
+    bn_pred reads[$];
+    int unsigned base;
+    int unsigned taken_before;
+    int unsigned waited;
+    int unsigned key;
+    realtime left_at;
+    realtime abort_at;
+    base = 512 + 96 * index;
+    env.reg_write(1, REG_CNT_TIMEOUT, 0);
+    env.reg_write(1, REG_CNT_UNEXP_CPL, 0);
+    env.drain();
+    timeout_answers.delete();
+    timeout_answering = 1'b1;
+    fork
+      timeout_completer();
+    join_none
+    log_ports();
+
+    // Send one read with side B's NP ready low
+    say($sformatf("side B NP ready rises %0d cycles after side A takes a read, then %0d more reads",
+                  delay, env.model.num_tags + 7));
+    env.ctrl[1].tx_ready_pct[1] = 0;
+    taken_before = env.ctrl[0].rx_first[CLS_NP];
+    reads.push_back(timeout_read(base, 1'b1));
+    waited = 0;
+    while (env.ctrl[0].rx_first[CLS_NP] == taken_before && waited < 2000) begin
+      cycles(1, 0);
+      waited++;
+    end
+    env.check(env.ctrl[0].rx_first[CLS_NP] != taken_before, "side A took the first read");
+
+    // Raise the ready, then fill every other tag and queue reads behind them
+    cycles(delay, 1);
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    for (int k = 1; k < env.model.num_tags + 8; k++) reads.push_back(timeout_read(base + k, 1'b0));
+
+    // Wait for every required completion and the late answers
+    waited = 0;
+    while ((refusal_open() > 0 || !env.ctrl[0].rx_idle()) && waited < 60000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    cycles(600, 1);
+    timeout_answering = 1'b0;
+    port_log_on = 1'b0;
+    cycles(2, 1);
+
+    // Find when the first read left side B and when its Completer Abort reached side A
+    left_at = 0;
+    abort_at = 0;
+    key = {hdr_req_id(reads[0].request.hdr), 6'd0, hdr_req_tag(reads[0].request.hdr)};
+    foreach (port_log[1][i])
+      if (port_log[1][i].transmit && port_log[1][i].cls == CLS_NP
+          && hdr_addr(port_log[1][i].hdr) == reads[0].out.addr())
+        left_at = port_log[1][i].when;
+    foreach (port_log[0][i])
+      if (port_log[0][i].transmit && port_log[0][i].cls == CLS_CPL && abort_at == 0
+          && bn_scoreboard::cpl_key(port_log[0][i].hdr) == key)
+        abort_at = port_log[0][i].when;
+
+    // A read that left gets a whole timeout window from its first beat
+    if (left_at == 0) begin
+      say("first read timed out before it left side B");
+    end else begin
+      say($sformatf("first read left side B, its completion reached side A %0d cycles of B later",
+                    int'((abort_at - left_at) / env.ctrl[1].period_ns)));
+      env.check(abort_at == 0
+                || abort_at - left_at >= real'(7 * TIMEOUT_TICK) * env.ctrl[1].period_ns,
+                $sformatf("read that left side B timed out at least 7 ticks later (%0d cycles)",
+                          int'((abort_at - left_at) / env.ctrl[1].period_ns)));
+    end
+    check_timeout_log(reads, 1);
   endtask
 
   // Writes or reads waiting inside side B's transmit unit when its bus master enable falls.
@@ -593,5 +677,103 @@
     void'(env.read(0, BAR2 + off(32'h3100), 16, BAR_2));
     env.drain(6000);
     env.check(env.sb.pending() == 0, "reads after side A came back completed");
+    close_round();
+  endtask
+
+  // Two writes of side A wait whole in side B's transmit unit for posted header credits while
+  // A is reset. A new write and an IDO read of the same requester follow before the credits
+  // return, and the read must still leave after the new write.
+  task test_reset_held_writes();
+    logic [15:0] requester;
+    bn_pred held[2];
+    bn_pred fresh;
+    bn_pred read;
+    realtime fresh_at;
+    realtime read_at;
+    int unsigned held_left[2];
+    int unsigned fresh_left;
+    int unsigned read_left;
+    int unsigned p_before;
+    int unsigned np_before;
+    setup();
+    requester = env.host_rid(0, 3);
+    log_ports();
+
+    // Hold side B's posted header credits and send two writes
+    say("side B posted header credits held at the consumed count, two writes from side A");
+    hold_credits(1, 0, 0);
+    p_before = env.ctrl[1].tx_first[CLS_P];
+    np_before = env.ctrl[1].tx_first[CLS_NP];
+    for (int k = 0; k < 2; k++) begin
+      held[k] = env.write(0, BAR2 + off(32'h6000 + 64 * k), 64, BAR_2, 9500 + k, requester);
+      held[k].optional = 1'b1;
+    end
+    cycles(300, 1);
+    env.check(env.ctrl[1].tx_first[CLS_P] == p_before, "both writes wait at side B");
+
+    // Pulse side A's reset and bring A back
+    say("side A reset for 20 cycles");
+    env.ctrl[0].vif.rst_n = 1'b0;
+    env.ctrl[0].abort_rx();
+    restart_credits(0);
+    env.model.side[0].reset();
+    env.model.side[0].in_reset = 1'b1;
+    cycles(20, 0);
+    @(posedge env.ctrl[0].vif.clk);
+    #0.3;
+    env.ctrl[0].vif.rst_n = 1'b1;
+    while (env.ctrl[0].vif.rst) cycles(1, 0);
+    env.model.side[0].in_reset = 1'b0;
+    env.wait_quarantine();
+    env.configure(0);
+    cycles(400, 0);
+
+    // Send a new write and an IDO read of the same requester
+    say("side A sends a new write and an IDO read of the same requester");
+    fresh = env.write(0, BAR2 + off(32'h6400), 64, BAR_2, 9510, requester);
+    read = ido_read(0, BAR2 + off(32'h6800), 16, requester);
+    cycles(400, 1);
+    env.check(env.ctrl[1].tx_first[CLS_NP] == np_before, $sformatf(
+              "IDO read waits while the new write of its requester waits for credits (%0d left)",
+              env.ctrl[1].tx_first[CLS_NP] - np_before));
+
+    // Return the credits and let everything leave
+    say("side B credits returned");
+    return_credits(1, 0);
+    cycles(2000, 1);
+    port_log_on = 1'b0;
+    cycles(2, 1);
+
+    // Check each write left at most once, the new one exactly once, and the read after it
+    held_left = '{0, 0};
+    fresh_left = 0;
+    read_left = 0;
+    fresh_at = 0;
+    read_at = 0;
+    foreach (port_log[1][i]) begin
+      if (!port_log[1][i].transmit) continue;
+      for (int k = 0; k < 2; k++)
+        if (port_log[1][i].cls == CLS_P && hdr_addr(port_log[1][i].hdr) == held[k].out.addr())
+          held_left[k]++;
+      if (port_log[1][i].cls == CLS_P && hdr_addr(port_log[1][i].hdr) == fresh.out.addr()) begin
+        fresh_left++;
+        fresh_at = port_log[1][i].when;
+      end
+      if (port_log[1][i].cls == CLS_NP && hdr_addr(port_log[1][i].hdr) == read.out.addr()) begin
+        read_left++;
+        read_at = port_log[1][i].when;
+      end
+    end
+    say($sformatf("held writes left side B %0d and %0d times", held_left[0], held_left[1]));
+    env.check(held_left[0] <= 1 && held_left[1] <= 1 && (held_left[1] == 0 || held_left[0] == 1),
+              "each held write left whole at most once, in order");
+    env.check(fresh_left == 1 && read_left == 1, $sformatf(
+              "new write and IDO read each left side B once (%0d and %0d times)", fresh_left,
+              read_left));
+    env.check(read_left == 0 || fresh_left == 0 || read_at > fresh_at, $sformatf(
+              "IDO read left side B after the new write of its requester (%0d cycles apart)",
+              int'((read_at - fresh_at) / env.ctrl[1].period_ns)));
+    env.check(!waiting(fresh) && !waiting(read), "new write and IDO read matched the model");
+    env.sb.forget_optional();
     close_round();
   endtask

@@ -132,13 +132,86 @@
     env.drain(4000);
   endtask
 
-  // A transmit ready high in one cycle of every 2 to 5, regardless of valid
+  // A transmit ready high in one cycle of every 2 to 5, regardless of valid, then one cycle in
+  // 17 or more on NP and Cpl while writes compete on P
   task test_tx_ready_pulse();
+    int unsigned periods[3] = '{17, 20, 24};
     setup();
     for (int c = 0; c < 3; c++) begin
       for (int unsigned period = 2; period <= 5; period++) pulse_round(c, period, (period + c) % period);
     end
+    for (int c = 1; c < 3; c++) begin
+      foreach (periods[i]) begin
+        for (int unsigned phase = 0; phase < periods[i]; phase++)
+          sparse_pulse_round(c, periods[i], phase);
+      end
+    end
     env.check(env.sb.pending() == 0, "every TLP under pulsed readies matched the model");
+  endtask
+
+  // Send a 64-byte write from side A toward side B every 4 cycles while the stream is on
+  bit write_stream_on;
+  int unsigned stream_writes;
+
+  task write_stream();
+    stream_writes = 0;
+    while (write_stream_on) begin
+      void'(env.write(0, BAR2 + off(32'h8000 + 64 * (stream_writes % 256)), 64, BAR_2,
+                      9000 + stream_writes));
+      stream_writes++;
+      cycles(4, 0);
+    end
+  endtask
+
+  // One TLP on NP or Cpl of side B, whose ready is high one cycle in every period, with the
+  // P ready high and writes arriving on it. The controller's stall limit is lifted for the
+  // round, because the pulse leaves the ready low for longer than its random policy allows.
+  task sparse_pulse_round(int c, int unsigned period, int unsigned phase);
+    string names[3] = '{"posted", "non-posted", "completion"};
+    int unsigned bound;
+    int unsigned start_count;
+    int unsigned taken_before;
+    int unsigned waited;
+    int unsigned left;
+    bound = 50 * period;
+    say($sformatf("side B %s ready high one cycle in %0d (phase %0d), posted writes every 4 cycles",
+                  names[c], period, phase));
+    env.ctrl[1].tx_stall_max = period;
+    env.ctrl[1].set_ready_pulse(c, period, phase);
+    start_count = env.ctrl[1].tx_first[c];
+    taken_before = c == 1 ? env.ctrl[0].rx_first[CLS_NP] : env.ctrl[0].rx_first[CLS_CPL];
+
+    // Start the writes, then send the read whose request or completion leaves on channel c
+    write_stream_on = 1'b1;
+    fork
+      write_stream();
+    join_none
+    cycles(40, 0);
+    if (c == 1) void'(env.read(0, BAR2 + off(32'h4c00 + 64 * period), 16, BAR_2));
+    else void'(env.read(1, BAR2 + off(32'h5c00 + 64 * period), 16, BAR_2));
+
+    // Count from the cycle side A takes the read or its completion
+    waited = 0;
+    while ((c == 1 ? env.ctrl[0].rx_first[CLS_NP] : env.ctrl[0].rx_first[CLS_CPL]) == taken_before
+           && waited < 4000) begin
+      cycles(1, 0);
+      waited++;
+    end
+    env.check(waited < 4000, $sformatf("side A took the %s TLP of the round", names[c]));
+    await_first(1, c, start_count, 1, bound, waited);
+    left = env.ctrl[1].tx_first[c] - start_count;
+    env.check(left == 1, $sformatf(
+              "%s TLP left side B within %0d cycles (50 ready periods of %0d, phase %0d) with writes on P (%s after %0d cycles, %0d writes)",
+              names[c], bound, period, phase, left == 1 ? string'("left") : "still waiting",
+              waited, stream_writes));
+
+    // Stop the writes and give the ready back, so that what is stuck still drains
+    write_stream_on = 1'b0;
+    cycles(8, 0);
+    env.ctrl[1].set_ready_pulse(c, 0);
+    cycles(20, 1);
+    env.ctrl[1].tx_stall_max = 16;
+    env.drain(8000);
   endtask
 
   // Request of a type the bridge does not support, with its header fields set directly
