@@ -680,14 +680,44 @@
     close_round();
   endtask
 
-  // Two writes of side A wait whole in side B's transmit unit for posted header credits while
-  // A is reset. A new write and an IDO read of the same requester follow before the credits
-  // return, and the read must still leave after the new write.
+  // Both outcomes of a read from side x that may meet side y unavailable. Both are optional,
+  // so that a data completion can pass the UR one that did not come.
+  function void expect_either_read(int x, bn_tlp tlp, output bn_pred forwarded,
+                                   output bn_pred refused);
+    bit in_reset;
+    in_reset = env.model.side[1 - x].in_reset;
+    env.model.side[1 - x].in_reset = 1'b1;
+    refused = env.model.predict(x, tlp);
+    env.model.side[1 - x].in_reset = in_reset;
+    forwarded = env.model.predict(x, tlp);
+    refused.optional = 1'b1;
+    forwarded.optional = 1'b1;
+    env.sb.add(refused);
+    env.sb.add(forwarded);
+  endfunction
+
+  // Two writes of side A wait whole in side B's transmit unit while A is reset. A new write
+  // and an IDO read of the same requester follow before B can send, and the read must still
+  // leave after the new write.
   task test_reset_held_writes();
+    setup();
+    held_writes_round(1'b0);
+    held_writes_round(1'b1);
+  endtask
+
+  // Hold the writes by side B's posted header credits, or by its P ready when by_ready is set
+  task held_writes_round(bit by_ready);
+    string hold;
     logic [15:0] requester;
     bn_pred held[2];
+    bn_tlp fresh_tlp;
+    bn_tlp read_tlp;
     bn_pred fresh;
+    bn_pred fresh_dropped;
     bn_pred read;
+    bn_pred read_refused;
+    bit fresh_sent;
+    bit read_sent;
     realtime fresh_at;
     realtime read_at;
     int unsigned held_left[2];
@@ -695,17 +725,19 @@
     int unsigned read_left;
     int unsigned p_before;
     int unsigned np_before;
-    setup();
+    hold = by_ready ? "P ready" : "posted header credits";
     requester = env.host_rid(0, 3);
     log_ports();
 
-    // Hold side B's posted header credits and send two writes
-    say("side B posted header credits held at the consumed count, two writes from side A");
-    hold_credits(1, 0, 0);
+    // Hold side B's posted TLPs and send two writes
+    say($sformatf("side B %s held, two writes from side A", hold));
+    if (by_ready) env.ctrl[1].tx_ready_pct[0] = 0;
+    else hold_credits(1, 0, 0);
     p_before = env.ctrl[1].tx_first[CLS_P];
     np_before = env.ctrl[1].tx_first[CLS_NP];
     for (int k = 0; k < 2; k++) begin
-      held[k] = env.write(0, BAR2 + off(32'h6000 + 64 * k), 64, BAR_2, 9500 + k, requester);
+      held[k] = env.write(0, BAR2 + off(32'h6000 + 128 * k + 64 * by_ready), 64, BAR_2,
+                          9500 + 2 * k + by_ready, requester);
       held[k].optional = 1'b1;
     end
     cycles(300, 1);
@@ -728,23 +760,35 @@
     env.configure(0);
     cycles(400, 0);
 
-    // Send a new write and an IDO read of the same requester
+    // Send a new write and an IDO read of the same requester. Both may still meet side B
+    // unavailable, because the handshake can wait for the held writes.
     say("side A sends a new write and an IDO read of the same requester");
-    fresh = env.write(0, BAR2 + off(32'h6400), 64, BAR_2, 9510, requester);
-    read = ido_read(0, BAR2 + off(32'h6800), 16, requester);
+    fresh_tlp = new();
+    fresh_tlp.make_request(1'b1, BAR2 + off(32'h6400 + 64 * by_ready), 64, requester,
+                           env.take_tag(0), BAR_2);
+    fresh_tlp.fill(9510 + by_ready);
+    expect_either(0, fresh_tlp, fresh, fresh_dropped);
+    read_tlp = new();
+    read_tlp.make_request(1'b0, BAR2 + off(32'h6800 + 64 * by_ready), 16, requester,
+                          env.take_tag(0), BAR_2);
+    read_tlp.set_attr(1'b1, 1'b0);
+    expect_either_read(0, read_tlp, read, read_refused);
+    env.ctrl[0].send(fresh_tlp);
+    env.ctrl[0].send(read_tlp);
     cycles(400, 1);
     env.check(env.ctrl[1].tx_first[CLS_NP] == np_before, $sformatf(
-              "IDO read waits while the new write of its requester waits for credits (%0d left)",
+              "IDO read waits while the new write of its requester is held (%0d left)",
               env.ctrl[1].tx_first[CLS_NP] - np_before));
 
-    // Return the credits and let everything leave
-    say("side B credits returned");
-    return_credits(1, 0);
+    // Release side B's posted TLPs and let everything leave
+    say($sformatf("side B %s returned", hold));
+    if (by_ready) env.ctrl[1].tx_ready_pct[0] = 100;
+    else return_credits(1, 0);
     cycles(2000, 1);
     port_log_on = 1'b0;
     cycles(2, 1);
 
-    // Check each write left at most once, the new one exactly once, and the read after it
+    // Count what left side B
     held_left = '{0, 0};
     fresh_left = 0;
     read_left = 0;
@@ -767,13 +811,27 @@
     say($sformatf("held writes left side B %0d and %0d times", held_left[0], held_left[1]));
     env.check(held_left[0] <= 1 && held_left[1] <= 1 && (held_left[1] == 0 || held_left[0] == 1),
               "each held write left whole at most once, in order");
-    env.check(fresh_left == 1 && read_left == 1, $sformatf(
-              "new write and IDO read each left side B once (%0d and %0d times)", fresh_left,
-              read_left));
-    env.check(read_left == 0 || fresh_left == 0 || read_at > fresh_at, $sformatf(
-              "IDO read left side B after the new write of its requester (%0d cycles apart)",
-              int'((read_at - fresh_at) / env.ctrl[1].period_ns)));
-    env.check(!waiting(fresh) && !waiting(read), "new write and IDO read matched the model");
+
+    // Keep the outcome of each new request that happened
+    fresh_sent = !waiting(fresh);
+    read_sent = !waiting(read);
+    resolve_either(0, fresh_tlp, fresh, fresh_dropped);
+    env.check(read_sent != !waiting(read_refused), $sformatf(
+              "IDO read was forwarded or refused with UR, exactly once (%s)",
+              read_sent ? string'("forwarded") : "refused"));
+    if (read_sent) env.sb.withdraw(read_refused);
+    else env.sb.withdraw(read);
+    say($sformatf("new write %s, IDO read %s", fresh_sent ? string'("forwarded") :
+                  "dropped with ERR_PEER_DROP", read_sent ? string'("forwarded") :
+                  "refused with UR"));
+
+    // Check each left side B only when forwarded, and the read after the write
+    env.check(fresh_left == int'(fresh_sent) && read_left == int'(read_sent), $sformatf(
+              "new write and IDO read left side B %0d and %0d times", fresh_left, read_left));
+    if (fresh_sent && read_sent)
+      env.check(read_at > fresh_at, $sformatf(
+                "IDO read left side B after the new write of its requester (%0d cycles apart)",
+                int'((read_at - fresh_at) / env.ctrl[1].period_ns)));
     env.sb.forget_optional();
     close_round();
   endtask

@@ -149,7 +149,10 @@
     env.check(env.sb.pending() == 0, "every TLP under pulsed readies matched the model");
   endtask
 
-  // Send a 64-byte write from side A toward side B every 4 cycles while the stream is on
+  // Send a 64-byte write from side A toward side B every 4 cycles while the stream is on.
+  // Narrow builds space the writes by 4 cycles per beat, so that they never fill the posted
+  // channel and the read behind them still gets in.
+  localparam int unsigned STREAM_GAP = 4 * ((512 + DATA_W - 1) / DATA_W);
   bit write_stream_on;
   int unsigned stream_writes;
 
@@ -159,7 +162,7 @@
       void'(env.write(0, BAR2 + off(32'h8000 + 64 * (stream_writes % 256)), 64, BAR_2,
                       9000 + stream_writes));
       stream_writes++;
-      cycles(4, 0);
+      cycles(STREAM_GAP, 0);
     end
   endtask
 
@@ -174,8 +177,8 @@
     int unsigned waited;
     int unsigned left;
     bound = 50 * period;
-    say($sformatf("side B %s ready high one cycle in %0d (phase %0d), posted writes every 4 cycles",
-                  names[c], period, phase));
+    say($sformatf("side B %s ready high one cycle in %0d (phase %0d), posted writes every %0d cycles",
+                  names[c], period, phase, STREAM_GAP));
     env.ctrl[1].tx_stall_max = period;
     env.ctrl[1].set_ready_pulse(c, period, phase);
     start_count = env.ctrl[1].tx_first[c];
