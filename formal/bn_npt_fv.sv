@@ -26,7 +26,9 @@ module bn_npt_fv
     input logic any_out_ready,
     input logic any_contain,
     input logic any_cancel,
-    input logic [TAG_IDX_W-1:0] any_cancel_tag
+    input logic [TAG_IDX_W-1:0] any_cancel_tag,
+    input logic any_sent,
+    input logic [1:0] any_sent_tag
 );
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
@@ -145,6 +147,31 @@ module bn_npt_fv
     end
   end
 
+  // Reads on their way to the port. As in bn_tx, a read may leave only while its tag has stayed
+  // live in every cycle since its grant, never under a link down and never once cancelled.
+  logic [NUM_TAGS-1:0] held_q;
+  logic [TAG_W-1:0] send_tag;
+  logic send_read;
+
+  assign send_tag = any_sent_tag[TAG_W-1:0];
+  assign send_read = !rst && any_sent && held_q[send_tag] && !link_contain &&
+      !(any_cancel && any_cancel_tag == TAG_IDX_W'(send_tag));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_q <= '0;
+    end else begin
+      for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
+        if (grant && grant_tag == TAG_W'(tag)) begin
+          held_q[tag] <= 1'b1;
+        end else if ((send_read && send_tag == TAG_W'(tag)) || !alloc.tag_live[tag] ||
+                     (any_cancel && any_cancel_tag == TAG_IDX_W'(tag))) begin
+          held_q[tag] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     alloc.valid = req_valid_q;
     alloc.refuse = 1'b0;
@@ -152,6 +179,8 @@ module bn_npt_fv
     alloc.cancel_tag = any_cancel_tag;
     alloc.tx_cancel = 1'b0;
     alloc.tx_cancel_tag = '0;
+    alloc.tx_sent = send_read;
+    alloc.tx_sent_tag = TAG_IDX_W'(send_tag);
     alloc.hdr = '0;
     alloc.hdr[31:24] = 8'h00;
     alloc.hdr[9:0] = {8'd0, req_len_q} + 10'd1;
@@ -327,7 +356,8 @@ module bn_npt_fv
     end
   end
 
-  // With the output always taken, every owned tag returns within its bound
+  // With the output always taken, every owned tag returns within its bound of its grant or of
+  // the departure of its read
   logic [7:0] owned_age_q[NUM_TAGS];
   logic fair_q;
 
@@ -341,7 +371,8 @@ module bn_npt_fv
 
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_age
     always_ff @(posedge clk) begin
-      if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag))) begin
+      if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag)) ||
+          (send_read && send_tag == TAG_W'(tag))) begin
         owned_age_q[tag] <= '0;
       end else if (owned_age_q[tag] != 8'hFF) begin
         owned_age_q[tag] <= owned_age_q[tag] + 1'b1;
@@ -351,6 +382,40 @@ module bn_npt_fv
     always_ff @(posedge clk) begin
       if (!rst && fair_q && !CONTAIN && CHECKS[1]) begin
         assert (owned_age_q[tag] <= 8'(FREE_BOUND));
+      end
+    end
+  end
+
+  // A read that left times out no sooner than AGE_LIMIT - 1 ticks later, one tick a cycle here
+  localparam logic [2:0] TAG_BUSY = 3'd1;
+  localparam logic [2:0] TAG_PEND = 3'd2;
+  localparam int unsigned AGE_LIMIT = 8;
+  logic [NUM_TAGS-1:0] left_q;
+  logic [NUM_TAGS-1:0] was_busy_q;
+  logic [7:0] since_left_q[NUM_TAGS];
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_left
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        left_q[tag] <= 1'b0;
+        was_busy_q[tag] <= 1'b0;
+        since_left_q[tag] <= '0;
+      end else begin
+        was_busy_q[tag] <= (dut.u_tags.state_q[tag] == TAG_BUSY);
+        if (send_read && send_tag == TAG_W'(tag)) begin
+          left_q[tag] <= 1'b1;
+          since_left_q[tag] <= '0;
+        end else begin
+          if (grant && grant_tag == TAG_W'(tag)) left_q[tag] <= 1'b0;
+          if (since_left_q[tag] != 8'hFF) since_left_q[tag] <= since_left_q[tag] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst && CHECKS[1] && was_busy_q[tag] && dut.u_tags.state_q[tag] == TAG_PEND &&
+          !dut.u_tags.cause_ur_q[tag] && left_q[tag]) begin
+        assert (since_left_q[tag] >= 8'(AGE_LIMIT - 1));
       end
     end
   end
@@ -404,6 +469,7 @@ module bn_npt_fv
         cover (all_owned_q && dut.u_tags.free_lines_q == '0);
         cover (ended_q && grant);
         cover (grants_q >= 4'(NUM_TAGS + 1));
+        cover (send_read && dut.u_tags.age_q[send_tag] == 4'(AGE_LIMIT));
       end
     end
   end

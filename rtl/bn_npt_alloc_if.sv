@@ -17,6 +17,10 @@ interface bn_npt_alloc_if;
   logic tx_cancel;
   logic [TAG_IDX_W-1:0] tx_cancel_tag;
 
+  // Read whose first beat the port takes in this cycle
+  logic tx_sent;
+  logic [TAG_IDX_W-1:0] tx_sent_tag;
+
   modport ord(
       output valid,
       output refuse,
@@ -40,8 +44,16 @@ interface bn_npt_alloc_if;
       input cancel,
       input cancel_tag,
       input tx_cancel,
-      input tx_cancel_tag
+      input tx_cancel_tag,
+      input tx_sent,
+      input tx_sent_tag
   );
 
-  modport tx(input tag_live, output tx_cancel, output tx_cancel_tag);
+  modport tx(
+      input tag_live,
+      output tx_cancel,
+      output tx_cancel_tag,
+      output tx_sent,
+      output tx_sent_tag
+  );
 endinterface

@@ -8,6 +8,7 @@ module bn_npt_chk
     parameter int unsigned LINE_CNT_W = 12,
     parameter int unsigned HDR_CNT_W = 12,
     parameter int unsigned NP_DEPTH = 8,
+    parameter int unsigned AGE_W = 4,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned REFUSE_CNT_W = $clog2(NP_DEPTH + 1),
     localparam int unsigned PTR_W = $clog2(NUM_LINES) + 1
@@ -24,6 +25,12 @@ module bn_npt_chk
     input logic alloc_refuse,
     input logic [TAG_W-1:0] alloc_tag,
     input logic refuse_take,
+    input logic cancel,
+    input logic [TAG_IDX_W-1:0] cancel_tag,
+    input logic tx_cancel,
+    input logic [TAG_IDX_W-1:0] tx_cancel_tag,
+    input logic tx_sent,
+    input logic [TAG_IDX_W-1:0] tx_sent_tag,
     input logic [REFUSE_CNT_W-1:0] refuse_count,
     input logic in_valid,
     input logic in_ready,
@@ -36,6 +43,7 @@ module bn_npt_chk
 
     // Tag table
     input logic [3*NUM_TAGS-1:0] state_bits,
+    input logic [NUM_TAGS-1:0][AGE_W-1:0] tag_ages,
     input logic [LINE_CNT_W-1:0] tag_lines[NUM_TAGS],
     input logic [HDR_CNT_W-1:0] tag_hdrs[NUM_TAGS],
     input logic [TAG_W:0] free_head,
@@ -81,6 +89,11 @@ module bn_npt_chk
   logic out_mid_q;
   logic [15:0] timeout_req_id;
   logic [9:0] timeout_tag;
+  logic [TAG_W-1:0] sent_tag;
+  logic sent_cancelled;
+  logic sent_ended;
+  logic restart_check_q;
+  logic [TAG_W-1:0] restart_tag_q;
 
   // Unpack the states, streamed with tag 0 first
   always_comb begin
@@ -167,6 +180,33 @@ module bn_npt_chk
       timeout_valid |-> (timeout_req_id == func_id) && (int'(timeout_tag) < int'(NUM_TAGS)) &&
       (state[TAG_W'(timeout_tag)] == STATE_OWED));
 
+  // A read leaves the port only with a tag in use that no cancel or flush ends in that cycle.
+  // Every cancel, flush or timeout leaves the busy state, so none of them can precede the take.
+  assign sent_tag = tx_sent_tag[TAG_W-1:0];
+  assign sent_cancelled = link_contain || (cancel && cancel_tag == tx_sent_tag) ||
+      (tx_cancel && tx_cancel_tag == tx_sent_tag);
+  assign sent_ended = update_valid && update_end && update_tag == sent_tag;
+
+  a_sent_in_use :
+  assert property (@(posedge clk) disable iff (rst)
+      tx_sent |-> (int'(tx_sent_tag) < int'(NUM_TAGS)) && (state[sent_tag] == STATE_BUSY) &&
+      !sent_cancelled);
+
+  // A read that leaves restarts its tag age, also in the cycle its tag would time out
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      restart_check_q <= 1'b0;
+      restart_tag_q   <= '0;
+    end else begin
+      restart_check_q <= tx_sent && !sent_ended;
+      restart_tag_q   <= sent_tag;
+    end
+  end
+
+  a_sent_restart :
+  assert property (@(posedge clk) disable iff (rst)
+      restart_check_q |-> (state[restart_tag_q] == STATE_BUSY) && (tag_ages[restart_tag_q] == '0));
+
   a_no_grant_quarantine :
   assert property (@(posedge clk) disable iff (rst) quarantine |-> !grant);
 
@@ -209,7 +249,8 @@ bind bn_npt bn_npt_chk #(
     .NUM_LINES (NUM_LINES),
     .LINE_CNT_W(LINE_CNT_W),
     .HDR_CNT_W (HDR_CNT_W),
-    .NP_DEPTH  (NP_DEPTH)
+    .NP_DEPTH  (NP_DEPTH),
+    .AGE_W     ($clog2(AGE_LIMIT + 1))
 ) u_chk (
     .clk           (clk),
     .rst           (rst),
@@ -222,6 +263,12 @@ bind bn_npt bn_npt_chk #(
     .alloc_tag     (alloc.tag[TAG_W-1:0]),
     .refuse_take   (refuse_take),
     .refuse_count  (u_drain.refuse_count_q),
+    .cancel        (alloc.cancel),
+    .cancel_tag    (alloc.cancel_tag),
+    .tx_cancel     (alloc.tx_cancel),
+    .tx_cancel_tag (alloc.tx_cancel_tag),
+    .tx_sent       (alloc.tx_sent),
+    .tx_sent_tag   (alloc.tx_sent_tag),
     .in_valid      (cpl_in.valid),
     .in_ready      (cpl_in.ready),
     .out_valid     (cpl_out.valid),
@@ -231,6 +278,7 @@ bind bn_npt bn_npt_chk #(
     .out_hdr       (cpl_out.hdr),
     .quarantine    (quarantine),
     .state_bits    ({>>{u_tags.state_q}}),
+    .tag_ages      (u_tags.age_q),
     .tag_lines     (u_tags.lines_q),
     .tag_hdrs      (u_tags.hdrs_q),
     .free_head     (u_tags.free_head_q),

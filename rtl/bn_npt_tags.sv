@@ -161,6 +161,7 @@ module bn_npt_tags
   logic                        end_push;
   logic       [       TAG_W:0] release_slot;
   logic       [  NUM_TAGS-1:0] cancel_hit;
+  logic       [  NUM_TAGS-1:0] sent_hit;
   logic                        busy_any;
 
   // Decode the request
@@ -308,12 +309,14 @@ module bn_npt_tags
               lines_q[index] <= update_end ? '0 : update_lines;
               hdrs_q[index]  <= update_end ? '0 : update_hdrs;
             end
+            // A read taken at the port in the cycle its tag reaches the limit has left, so it
+            // stays outstanding with a fresh age
             if (update_valid && update_end && update_tag == TAG_W'(index)) begin
               state_q[index] <= TAG_FREE;
             end else if (link_contain || cancel_hit[index]) begin
               state_q[index] <= TAG_PEND;
               cause_ur_q[index] <= 1'b1;
-            end else if (age_q[index] == AGE_W'(AGE_LIMIT)) begin
+            end else if (age_q[index] == AGE_W'(AGE_LIMIT) && !sent_hit[index]) begin
               state_q[index] <= TAG_PEND;
               cause_ur_q[index] <= 1'b0;
             end
@@ -349,11 +352,12 @@ module bn_npt_tags
     end
   end
 
-  // Match reads withdrawn before they left, from bn_ord or from bn_tx
+  // Match reads withdrawn before they left, from bn_ord or from bn_tx, and reads taken at the port
   always_comb begin
     for (int index = 0; index < NUM_TAGS; index++) begin
       cancel_hit[index] = (alloc.cancel && alloc.cancel_tag == TAG_IDX_W'(index)) ||
                           (alloc.tx_cancel && alloc.tx_cancel_tag == TAG_IDX_W'(index));
+      sent_hit[index] = alloc.tx_sent && alloc.tx_sent_tag == TAG_IDX_W'(index);
     end
   end
 
@@ -368,13 +372,15 @@ module bn_npt_tags
     end
   end
 
-  // Advance ages on the common tick, and clear them when a tag is granted or enters quarantine
+  // Advance ages on the common tick, and clear them when a tag is granted, when its read leaves
+  // at the port, or when it enters quarantine
   always_comb begin
     for (int index = 0; index < NUM_TAGS; index++) begin
       age_step[index] = tick && (state_q[index] == TAG_BUSY || state_q[index] == TAG_QUAR) &&
                         age_q[index] != AGE_W'(AGE_LIMIT);
       age_clear[index] = (state_q[index] == TAG_FREE && grant &&
                           free_list_q[free_head_q[TAG_W-1:0]] == TAG_W'(index)) ||
+                         (state_q[index] == TAG_BUSY && sent_hit[index]) ||
                          (state_q[index] == TAG_OWED &&
                           ((synth_drop_valid && synth_drop_tag == TAG_W'(index)) ||
                            (synth_sent_valid && synth_sent_tag == TAG_W'(index))));

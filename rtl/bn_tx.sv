@@ -515,6 +515,11 @@ module bn_tx
 
   assign tags.tx_cancel = np_cancel_q;
   assign tags.tx_cancel_tag = np_cancel_tag_q;
+
+  // Report a read taken at the port in the same cycle, so its tag age restarts before it can
+  // time out. An internal read never reaches the port.
+  assign tags.tx_sent = taken_src[SRC_NP];
+  assign tags.tx_sent_tag = np_head_tag;
   assign egr.np_int_drop = np_int_drop_q;
 
   // Register the internal operation

@@ -16,6 +16,8 @@ module bn_npt_prop_chk #(
     input logic             requester_down,
     input logic             grant,
     input logic [TAG_W-1:0] grant_tag,
+    input logic             sent,
+    input logic [TAG_W-1:0] sent_tag,
     input logic             refuse_take,
     input logic             timeout_stall,
     input logic             end_push,
@@ -102,7 +104,8 @@ module bn_npt_prop_chk #(
   a_free_list_once :
   assert property (@(posedge clk) disable iff (rst) listed_once);
 
-  // An owned tag ages for at most two timeout intervals. The flush, delivery and release steps
+  // An owned tag ages for at most two timeout intervals after its grant or the departure of its
+  // read. The flush, delivery and release steps
   // between them move one tag or one beat per cycle, so they are bounded in cycles, not ticks.
   localparam logic [2:0] TAG_BUSY = 3'd1;
   localparam logic [2:0] TAG_PEND = 3'd2;
@@ -125,7 +128,8 @@ module bn_npt_prop_chk #(
         (tag_state[tag] == TAG_OWED) || (tag_state[tag] == TAG_DONE);
 
     always_ff @(posedge clk) begin
-      if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag))) begin
+      if (rst || !owned_q[tag] || (grant && grant_tag == TAG_W'(tag)) ||
+          (sent && sent_tag == TAG_W'(tag))) begin
         owned_ticks_q[tag] <= '0;
         serial_cycles_q[tag] <= '0;
         stalled_q[tag] <= 1'b0;
@@ -200,6 +204,8 @@ bind bn_npt bn_npt_prop_chk #(
     .requester_down(requester_down),
     .grant         (u_tags.grant),
     .grant_tag     (alloc.tag[$clog2(NUM_TAGS)-1:0]),
+    .sent          (alloc.tx_sent),
+    .sent_tag      (alloc.tx_sent_tag[$clog2(NUM_TAGS)-1:0]),
     .refuse_take   (u_tags.refuse_take),
     .timeout_stall (u_tags.timeout_stall),
     .end_push      (u_tags.end_push),

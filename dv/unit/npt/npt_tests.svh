@@ -796,6 +796,89 @@ task automatic test_cancel_held();
   end_test("cancel_held");
 endtask
 
+// A read taken at the port restarts its tag age. Reads leave one tick after the grant, in the
+// cycle that steps the age from 7 to the limit, and in the cycle the age reaches the limit. Each
+// times out 7 to 8 ticks after it left, a read that never leaves times out 7 to 8 ticks after its
+// grant, and a completion past the first window of a read that left late is still taken.
+task automatic test_age_restart();
+  read_t read;
+  int period;
+  int tag;
+  int reports;
+  int waited;
+  longint granted;
+  longint start;
+  longint elapsed;
+  string start_name;
+  begin_test("age_restart");
+  period = 16;
+  prescale_r = 24'(period);
+  for (int round = 0; round < 5; round++) begin
+    read = make_read(16'h00d1, 10'(round), 64'he_0000 + 64'(round * 4096), 16, 4'hf, 4'hf);
+    issue(read);
+    tag = read.bridge_tag;
+    granted = cycle;
+    start = granted;
+
+    // Wait for the departure point of this round
+    waited = 0;
+    case (round)
+      0: wait_cycles(period);
+      1: begin
+        while ((u_dut.u_tags.age_q[tag] != 4'(AGE_TICKS - 1) || !u_dut.tick) && waited < 20000)
+        begin
+          wait_cycles(1);
+          waited++;
+        end
+      end
+      2, 4: begin
+        while (u_dut.u_tags.age_q[tag] != 4'(AGE_TICKS) && waited < 20000) begin
+          wait_cycles(1);
+          waited++;
+        end
+      end
+      default: ;
+    endcase
+
+    // Take the read at the port
+    if (round != 3) begin
+      sent_tag_r = TAG_IDX_W'(tag);
+      sent_r = 1'b1;
+      wait_cycles(1);
+      sent_r = 1'b0;
+      start  = cycle;
+      if (u_dut.u_tags.age_q[tag] != '0) fail($sformatf("round %0d: age not restarted", round));
+      if (!alloc.tag_live[tag]) fail($sformatf("round %0d: tag not live after it left", round));
+      $display("  round %0d: read left %0d cycles after its grant", round, start - granted);
+    end
+
+    // Answer the last read after its first window, or wait for the timeout
+    reports = seen_timeout;
+    if (round == 4) begin
+      wait_cycles(5 * period);
+      complete_split(read.serial, 0);
+      settle();
+      if (seen_timeout != reports) fail("read that left late timed out before its completion");
+    end else begin
+      expect_synth(read.serial, CPL_CA, 1'b1);
+      waited = 0;
+      while (seen_timeout == reports && waited < 20 * period) begin
+        wait_cycles(1);
+        waited++;
+      end
+      elapsed = cycle - start;
+      start_name = (round == 3) ? "grant" : "departure";
+      $display("  round %0d: timeout reported %0d cycles after the %s", round, elapsed, start_name);
+      if (elapsed < longint'((AGE_TICKS - 1) * period) ||
+          elapsed > longint'(AGE_TICKS * period + 6)) begin
+        fail($sformatf("round %0d: timeout %0d cycles after the age started", round, elapsed));
+      end
+      settle();
+    end
+  end
+  end_test("age_restart");
+endtask
+
 task automatic test_reset_owed();
   read_t read;
   read_t saved[$];
@@ -1072,6 +1155,7 @@ task automatic run_tests();
   if (only == "" || only == "refuse_slots") test_refuse_slots();
   if (only == "" || only == "requester_down") test_requester_down();
   if (only == "" || only == "cancel_held") test_cancel_held();
+  if (only == "" || only == "age_restart") test_age_restart();
   if (only == "" || only == "reset_owed") test_reset_owed();
   if (only == "" || only == "random_backpressure") test_random_backpressure();
   if (only == "" || only == "chaos") test_chaos();

@@ -218,6 +218,8 @@ module tb_npt
   logic alloc_refuse_r = 1'b0;
   logic cancel_r = 1'b0;
   logic [TAG_IDX_W-1:0] cancel_tag_r = '0;
+  logic sent_r = 1'b0;
+  logic [TAG_IDX_W-1:0] sent_tag_r = '0;
   logic [HDR_W-1:0] alloc_hdr_r = '0;
   logic link_contain_r = 1'b0;
   logic requester_down_r = 1'b0;
@@ -236,6 +238,8 @@ module tb_npt
   assign alloc.cancel_tag = cancel_tag_r;
   assign alloc.tx_cancel = 1'b0;
   assign alloc.tx_cancel_tag = '0;
+  assign alloc.tx_sent = sent_r;
+  assign alloc.tx_sent_tag = sent_tag_r;
   assign link_contain = link_contain_r;
   assign requester_down = requester_down_r;
   assign rst = rst_r;
