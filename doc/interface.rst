@@ -1214,23 +1214,26 @@ Completion timeout and quarantine
 ---------------------------------
 
 Every tag has an age counter, and all counters advance together on a tick
-every CPL_TIMEOUT cycles of y's clock. A tag times out when its age reaches 8
-ticks, so between 7 and 8 tick intervals after issue. The bridge then
-synthesizes a Completer Abort completion toward x and raises ERR_CPL_TIMEOUT
-at y. A timed-out tag stays quarantined for 8 more ticks before it returns
-to the free list, so a late completion from a slow completer meets a
-quarantined tag and is dropped as unexpected. The bridge relies on time
-here. A completer that answers more than two timeout intervals after the
-request can meet a reused tag, so you must not use the bridge with one.
+every CPL_TIMEOUT cycles of y's clock. The age starts at the grant of the tag
+and starts again when the first beat of its read is taken at y's port. A tag
+times out when its age reaches 8 ticks, so between 7 and 8 tick intervals
+after its read left, or after the grant for a read that never left. The
+bridge then synthesizes a Completer Abort completion toward x and raises
+ERR_CPL_TIMEOUT at y. A timed-out tag stays quarantined for 8 more ticks
+before it returns to the free list, so a late completion from a slow
+completer meets a quarantined tag and is dropped as unexpected. The bridge
+relies on time here. A completer that answers more than two timeout
+intervals after the request can meet a reused tag, so you must not use the
+bridge with one.
 
-The age counts from the grant of the tag, and the read can still wait in y's
-transmit unit for the NP ready or for credits after that. A read whose tag
-times out while it waits never leaves afterwards. It is removed from the
-transmit unit, and the requester receives only the Completer Abort. The error
-report at y is the usual ERR_CPL_TIMEOUT with the bridge tag, although the
-read never reached the link. A read whose first beat is taken before its tag
-times out is outstanding as usual, and its late completion meets the
-quarantine.
+After the grant, a read can still wait in y's transmit unit for the NP ready
+or for credits. A read whose tag times out while it waits never leaves
+afterwards. It is removed from the transmit unit, and the requester receives
+only the Completer Abort. The error report at y is the usual ERR_CPL_TIMEOUT
+with the bridge tag, although the read never reached the link. A read whose
+first beat is taken before its tag times out, or in the cycle its age
+reaches 8 ticks, is outstanding with a new age, and its late completion
+meets the quarantine.
 
 After a reset of y, whatever the link state, power-up included, every tag of
 direction xy starts quarantined for 8 ticks
