@@ -14,7 +14,11 @@ module bn_tx_hold_chk
     // Egress state
     input logic                bus_master_en,
     input logic                requester_down,
-    input logic [MAX_TAGS-1:0] tag_live
+    input logic [MAX_TAGS-1:0] tag_live,
+
+    // Departure reported to the tag table
+    input logic                 sent,
+    input logic [TAG_IDX_W-1:0] sent_tag
 );
 
   logic [TAG_IDX_W-1:0] port_tag;
@@ -36,6 +40,12 @@ module bn_tx_hold_chk
   a_np_tag_live :
   assert property (@(posedge clk) disable iff (rst) np_start |-> live_before[port_tag]);
 
+  // Every read that leaves is reported to the tag table in the same cycle, with its own tag
+  a_np_sent :
+  assert property (@(posedge clk) disable iff (rst) np_start == sent);
+  a_np_sent_tag :
+  assert property (@(posedge clk) disable iff (rst) np_start |-> sent_tag == port_tag);
+
   // Reads of a requester that went down stay behind
   a_np_requester_up :
   assert property (@(posedge clk) disable iff (rst) np_start |-> !$past(requester_down));
@@ -50,5 +60,7 @@ bind bn_tx bn_tx_hold_chk u_bn_tx_hold_chk (
     .port_hdr      (tx.hdr),
     .bus_master_en (cfg.bus_master_en),
     .requester_down(peer_down),
-    .tag_live      (tags.tag_live)
+    .tag_live      (tags.tag_live),
+    .sent          (tags.tx_sent),
+    .sent_tag      (tags.tx_sent_tag)
 );
