@@ -62,6 +62,7 @@ module bn_npt
   logic                  tick;
   logic                  refuse_take;
   logic [          95:0] refuse_hdr;
+  logic                  refuse_sent;
   logic [     TAG_W-1:0] early_tag;
   logic                  early_busy;
   logic [    BCNT_W-1:0] early_bytes;
@@ -151,6 +152,7 @@ module bn_npt
       .alloc           (alloc),
       .refuse_take     (refuse_take),
       .refuse_hdr      (refuse_hdr),
+      .refuse_sent     (refuse_sent),
       .early_tag       (early_tag),
       .early_busy      (early_busy),
       .early_bytes     (early_bytes),
@@ -269,7 +271,7 @@ module bn_npt
       .requester_down  (requester_down),
       .refuse_take     (refuse_take),
       .refuse_hdr      (refuse_hdr),
-      .refuse_done     (alloc.refuse_done),
+      .refuse_done     (refuse_sent),
       .hdr_alloc_ptr   (hdr_alloc_ptr),
       .commit_ptr      (commit_ptr),
       .hdr_rd_valid    (hdr_rd_valid),

@@ -23,6 +23,7 @@ module bn_npt_tags
     bn_npt_alloc_if.npt alloc,
     output logic refuse_take,
     output logic [95:0] refuse_hdr,
+    input logic refuse_sent,
 
     // Match read, early stage
     input logic [TAG_W-1:0] early_tag,
@@ -506,5 +507,8 @@ module bn_npt_tags
       tags_busy <= busy_any;
     end
   end
+
+  // Drive the refusal report of the drain, because the interface has one driver per signal
+  assign alloc.refuse_done = refuse_sent;
 
 endmodule
