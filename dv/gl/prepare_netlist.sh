@@ -39,9 +39,13 @@ for side in a b; do
 done
 
 # Check the other watched nets
-for net in a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_in_a ba_quarantine_in_b; do
+for net in a_ing_en a_egr_en b_ing_en b_egr_en ab_quarantine_sync ba_quarantine_sync b_rst_in_a a_rst_in_b; do
   grep -Eq "^ *wire $net;" "$netlist" || fail "no net $net in $netlist"
 done
+
+# Rebuild the masked read quarantine, which synthesis folds into its loads
+probes="$probes  wire ab_quarantine_in_a = ab_quarantine_sync | b_rst_in_a;"$'\n'
+probes="$probes  wire ba_quarantine_in_b = ba_quarantine_sync | a_rst_in_b;"$'\n'
 
 # Write the netlist with the parameters, and the probes ahead of its last line
 [ "$(tail -1 "$netlist")" = endmodule ] || fail "$netlist does not end with endmodule"
