@@ -329,26 +329,44 @@ from a register, with no path from any ready. Once a first beat is taken, no
 other channel's valid rises until the last beat of that TLP is taken. Valid
 may be low between beats.
 
-A first beat, once presented, stays on the bus unchanged until it is taken
-or until it has been presented for 16 cycles in a row without being taken.
-Only after those 16 cycles, and only when another channel has a TLP ready to
-start, may the bridge withdraw it (valid falls for one cycle, and the next
-channel in round-robin order is presented). A channel whose first beat was
-withdrawn is passed over until its ready has been high in a later cycle, and
-its TLP is then presented again at its round-robin turn. A first beat not yet
-taken also leaves the bus while the link is not in L0, and at once when the
-egress rules cancel its request (Link-down containment, Completion timeout
-and quarantine, Orphaned reads). Its channel is not passed over after such a
-cancel. Every other beat, once presented, stays on the bus unchanged until it
-is taken.
+A first beat, once presented, stays on the bus unchanged until it is taken,
+except in the cases below. Every other beat, once presented, stays on the bus
+unchanged until it is taken.
 
-The controller's ready on each transmit channel must not wait for that
-channel's valid. It may hold ready low for backpressure, but must raise it
-again without waiting for a valid. A channel whose ready is high at least
-once in every 16 cycles therefore receives every TLP, and the first beat of
-a channel that is the only one with a TLP to send stays on the bus until it
-is taken. A channel whose ready stays low delays the other channels once, by
-at most 17 cycles.
+The bridge withdraws a first beat that has been presented for 16 cycles or
+more without being taken, in the first such cycle in which another channel
+has a TLP ready to start (its first beat queued, its credits available and
+the channel not passed over). A ready that is high in that cycle still takes
+the beat. Valid is low in the next cycle, and the next channel in round-robin
+order that has a TLP ready to start is presented in the cycle after. The
+channel whose first beat was withdrawn is then passed over until its ready
+has been high in a later cycle, and its TLP is presented again at its
+round-robin turn. A TLP is withdrawn at most once, so once presented again it
+stays on the bus until it is taken.
+
+A first beat not yet taken also leaves the bus while the link is not in L0,
+and at once when the egress rules cancel its request (Link-down containment,
+Completion timeout and quarantine, Orphaned reads). Its channel is not passed
+over after such a cancel. A first beat that left while the link was in L1 is
+presented again after the link returns to L0. That is not a withdrawal, and
+its 16 cycles are counted afresh.
+
+The controller's ready on each transmit channel must not wait for any valid
+of the bridge. It may hold ready low for backpressure, but must raise it
+again without waiting for a valid, because a TLP that is presented again
+after a withdrawal holds the bus until its ready is high. A channel whose
+ready is high at least once in every 16 cycles never has a first beat
+withdrawn. A channel whose ready keeps returning high receives every TLP,
+however long each stretch of low ready is. The first beat of a channel that
+is the only one with a TLP to send stays on the bus until it is taken.
+
+The delay that a channel waiting for its ready causes the others follows
+from these rules. If a channel's ready is never low for G cycles in a row,
+with G above 16, each of its TLPs is taken at its first or second
+presentation, and it keeps the other channels off the bus for at most 17
+cycles at its first presentation and at most G cycles at its second. A
+channel whose ready stays low from the first presentation of a TLP onward
+delays the other channels once, by at most 17 cycles.
 
 The first beat of the next TLP can be presented in the cycle after the last
 beat of the current one, so single-beat TLPs can leave every cycle.
@@ -357,12 +375,15 @@ A TLP whose first beat was taken is finished in L0 and in L1. When
 ``x_link_state`` becomes down, the bridge drops the TLP it is presenting at
 once, even between beats, and the controller must discard a partial TLP.
 
-The three channels are independent streams inside the bridge. A posted TLP is
-never kept off the port by a non-posted request or a completion that is
-waiting for credits. It waits at most 17 cycles for each one ahead of it in
-round-robin order that is waiting for its ready. Among the channels that have
-a TLP ready to start, the bridge chooses round robin at TLP boundaries.
-Completions that the bridge generates itself leave on the Cpl channel.
+The three channels are independent streams inside the bridge. Among the
+channels that have a TLP ready to start, the bridge chooses round robin at TLP
+boundaries, in the order P, NP, Cpl. Completions that the bridge generates
+itself leave on the Cpl channel and take a turn of their own after forwarded
+completions. A posted TLP is never kept off the port by a non-posted request
+or a completion that is waiting for credits. It can still wait behind each
+TLP ahead of it in round-robin order that is waiting for its ready, for at
+most 17 cycles when that TLP is presented for the first time, and until that
+TLP's ready is next high when it is presented again after a withdrawal.
 
 Transmit credits
 ----------------
@@ -1324,8 +1345,12 @@ Performance targets
        transmit backpressure
    * - Posted latency at most 24 cycles
      - From the cycle a write's first beat is taken at x's receive port to the
-       cycle its first beat is taken at y's transmit port, in y's cycles,
-       with y's ready high and credits available
+       cycle its first beat is taken at y's transmit port, in y's cycles, for
+       the writes of the throughput target with no other traffic. Each
+       transmit ready of y is high in each cycle with probability 0.8 and is
+       never low for more than 16 cycles in a row, and y's posted credits
+       never run short. A read or completion waiting for its ready at y's
+       transmit port adds the waits given under Transmit port.
    * - Read throughput at least 90% of completion payload rate
      - 512-byte reads, completer latency 1.5 us
    * - Each enable active in under 15% of cycles

@@ -57,7 +57,8 @@ module bn_tx_arb
 
   localparam int unsigned PEND_W = NEED_W + 2;
   localparam int unsigned NUM_CHAN = 3;
-  // A first beat stays on the port this many cycles before another channel may replace it
+  // A first beat stays on the port this many cycles before another channel may replace it, and
+  // is replaced at most once
   localparam int unsigned SHOW_CYCLES = 16;
   localparam int unsigned SHOW_W = $clog2(SHOW_CYCLES);
 
@@ -108,6 +109,7 @@ module bn_tx_arb
   logic show_done;
   logic first_shown;
   logic [NUM_CHAN-1:0] ready_wait_q;
+  logic [NUM_SRC-1:0] withdrawn_q;
   logic port_valid;
   logic [NUM_CHAN-1:0] chan_ready;
 
@@ -287,19 +289,20 @@ module bn_tx_arb
   // Load an empty register
   assign want_load = !out_valid && (in_tlp ? load_cand.valid : sel_any);
 
-  // Withdraw a first beat that has waited SHOW_CYCLES while another source has a TLP to start.
-  // The register is emptied and loaded in the next cycle, so that the load select never depends
-  // on a ready. A take in the same cycle wins.
+  // Withdraw a first beat that has waited SHOW_CYCLES while another channel has a TLP to start,
+  // unless it was withdrawn before. The register is emptied and loaded in the next cycle, so that
+  // the load select never depends on a ready. A take in the same cycle wins. A generated
+  // completion does not count against a forwarded one, because both wait for the same ready.
   always_comb begin
     other_waiting = 1'b0;
     for (int src = 0; src < NUM_SRC; src++) begin
-      if (src_e'(src) != out_src) begin
+      if (src_chan(src_e'(src)) != src_chan(out_src)) begin
         other_waiting = other_waiting || eligible[src];
       end
     end
   end
 
-  assign withdraw = first_shown && show_done && other_waiting;
+  assign withdraw = first_shown && show_done && other_waiting && !withdrawn_q[out_src];
 
   // Hold a channel back after a withdrawal until its ready has been high, so that a channel
   // whose ready stays low costs the others SHOW_CYCLES once and not at every turn
@@ -312,6 +315,25 @@ module bn_tx_arb
           ready_wait_q[chan] <= 1'b0;
         end else if (withdraw && (src_chan(out_src) == 2'(chan))) begin
           ready_wait_q[chan] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark a source whose first beat was withdrawn, so that the same TLP stays until taken when it
+  // is shown again. It is shown again only after its ready has been high, so a ready that keeps
+  // returning high takes it however long each gap is.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      withdrawn_q <= '0;
+    end else if (link_down) begin
+      withdrawn_q <= '0;
+    end else begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (dropping[src] || (first_taken && (out_src == src_e'(src)))) begin
+          withdrawn_q[src] <= 1'b0;
+        end else if (withdraw && (out_src == src_e'(src))) begin
+          withdrawn_q[src] <= 1'b1;
         end
       end
     end

@@ -5,6 +5,7 @@ module bn_tx_arb_chk
 #(
     parameter int unsigned DATA_W      = 512,
     parameter int unsigned DW_CNT_W    = 5,
+    parameter int unsigned NUM_SRC     = 4,
     parameter int unsigned SHOW_CYCLES = 16
 ) (
     input logic clk,
@@ -24,6 +25,8 @@ module bn_tx_arb_chk
     input logic tx_np_ready,
     input logic tx_cpl_ready,
     input logic in_tlp,
+    input logic [1:0] out_src,
+    input logic [NUM_SRC-1:0] dropping,
     input logic cancel_first,
     input logic out_load,
     input logic busy,
@@ -53,6 +56,8 @@ module bn_tx_arb_chk
   logic [2:0] withdrawn;
   logic [2:0] withdrawn_q;
   logic new_first;
+  logic [1:0] out_src_q;
+  logic [NUM_SRC-1:0] src_withdrawn_q;
   logic [CRED_DATA_W-1:0] need_data;
 
   assign any_valid = tx_p_valid || tx_np_valid || tx_cpl_valid;
@@ -117,6 +122,30 @@ module bn_tx_arb_chk
     end
   end
 
+  // Track sources whose first beat was withdrawn, until that TLP is taken or discarded
+  always_ff @(posedge clk) begin
+    out_src_q <= out_src;
+    if (rst || (link == LINK_DOWN)) begin
+      src_withdrawn_q <= '0;
+    end else begin
+      for (int src = 0; src < NUM_SRC; src++) begin
+        if (dropping[src] || (taken && !in_tlp && (out_src == 2'(src)))) begin
+          src_withdrawn_q[src] <= 1'b0;
+        end else if ((withdrawn != '0) && (out_src_q == 2'(src))) begin
+          src_withdrawn_q[src] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Withdraw a TLP at most once, and keep it on the port until taken when it comes back
+  a_withdraw_once :
+  assert property (@(posedge clk) disable iff (rst)
+      (withdrawn != '0) |-> !src_withdrawn_q[out_src_q]);
+  a_kept_after_withdraw :
+  assert property (@(posedge clk) disable iff (rst)
+      first_waiting && src_withdrawn_q[out_src] |=> (link != LINK_L0) || same_beat || cancel_first);
+
   // Present a withdrawn channel again only after its ready has been high
   assign new_first = any_valid && !in_tlp && !(first_waiting_q && same_beat);
 
@@ -180,6 +209,7 @@ endmodule
 bind bn_tx_arb bn_tx_arb_chk #(
     .DATA_W     (DATA_W),
     .DW_CNT_W   (DW_CNT_W),
+    .NUM_SRC    (NUM_SRC),
     .SHOW_CYCLES(SHOW_CYCLES)
 ) u_bn_tx_arb_chk (
     .clk         (clk),
@@ -197,6 +227,8 @@ bind bn_tx_arb bn_tx_arb_chk #(
     .tx_np_ready (tx.np_ready),
     .tx_cpl_ready(tx.cpl_ready),
     .in_tlp      (in_tlp),
+    .out_src     (out_src),
+    .dropping    (dropping),
     .cancel_first(cancel_first),
     .out_load    (out_load),
     .busy        (busy),

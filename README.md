@@ -30,7 +30,9 @@ paths. `~~>` is the only asynchronous crossing of TLP traffic.
 - 3DW to 4DW promotion when a translated address lands at or above 4 GB, and demotion below.
 - Posted, non-posted and completion queues per direction across one store-and-forward crossing,
   with PCIe ordering (relaxed and ID-based ordering). A posted write never waits behind a read
-  or a completion.
+  or a completion that lacks transmit credits. At the transmit port it can wait behind one that
+  is waiting for its controller ready, as long as the Transmit port section of the interface
+  specification allows.
 - NUM_TAGS outstanding forwarded reads per direction (default 64) with a 32 KB completion
   buffer in SRAM macros, space reserved per read, byte counting across split completions,
   a programmable completion timeout with quarantine, and synthesized completions.
