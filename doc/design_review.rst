@@ -14,7 +14,8 @@ to P-5 were found later by proofs, unit tests, the random test and the
 stopped-clock reset test, and P-6 by reading the refusal path. The design
 was changed to fix each of them. The Bernina-NTB interface specification
 describes the design as fixed. A review of the later change to register-file
-macros found D-13 to D-15, which have a table of their own below.
+macros found D-13 to D-15, and later tests found S-1 to S-12 and a review of
+the fixes V-1 to V-11, each with a table of its own below.
 
 The last column names the make target and the test or proof task that runs
 each case. Their results are kept in the Bernina-NTB test plan, and a case
@@ -444,3 +445,240 @@ change, as its row states.
      - make lint: macro configuration (DATA_W 128, 40-beat queues). The
        reduced-top synthesis and make gl-test ran at these sizes on the RTL
        before the macros
+
+Cases found by tests from the specification
+===========================================
+
+Top-level tests written from the specification by engineers who had not read
+the RTL found the cases S-1 to S-10 on the design described above, and S-11
+and S-12 came from the timing constraints and the gate-level test. Each of
+S-1 to S-10 was reproduced by a new test that failed before the fix and
+passes after it. The fixes changed the specification where the table says
+so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S-1
+     - A posted write is admitted at A one cycle before B is reset. Its
+       beats keep arriving after the hold and the quiet period have ended,
+       and a second write is admitted after its last beat. The first write's
+       header reaches the write half while the second write's admission is
+       open and is taken for it, so B sends the first header with the second
+       write's payload.
+     - Data corruption
+     - A header that was in the receive stages at any cycle while the
+       crossing was held carries the no-reservation mark, so the write half
+       ignores it. A TLP still arriving when the crossing becomes held is
+       lost whole (Reset of one side).
+     - make test-top: hold_late_header (default and narrow builds).
+       a_header_marked_if_held, a_p_header_admitted
+   * - S-2
+     - Reads wait at B's transmit port for the non-posted ready while their
+       tags time out and pass their quarantine. The reads then leave with
+       those tags, and the tags are granted again to new reads while the
+       first ones are still outstanding on the link.
+     - Data corruption
+     - A read whose tag times out while it waits in the transmit unit never
+       leaves. The unit marks it from the tag's live bit and drops it, and
+       the requester receives only the Completer Abort (Completion timeout
+       and quarantine).
+     - make test-top: timeout_at_port (default and small builds). make
+       test-npt: cancel_held. bn_tx_hold_chk
+   * - S-3
+     - Writes and reads held in B's transmit unit for credits or for the
+       ready leave after B's bus master enable has cleared, and reads of A
+       held there leave after A's link has gone down, with their answers
+       reaching A after its link returns.
+     - Protocol violation
+     - Every egress rule applies to every request between the queue head
+       and the port. Held writes are dropped and counted, held reads are
+       refused through their tag with a UR completion, and requests of a
+       requester that went down are discarded with their tags quarantined
+       (Link-down containment, Orphaned reads).
+     - make test-top: egress_bme_held, egress_requester_down (small
+       build). bn_tx_hold_chk: no forwarded start after a cycle with bus
+       mastering off
+   * - S-4
+     - A completion waits at A's transmit port for its ready. Nothing else
+       is queued toward A, so A's L1 permit rises and wake stays low in L1.
+     - Hang
+     - Every TLP held in the transmit unit counts as work toward its side
+       (Power management).
+     - make test-top: cpl_held_l1. bn_tx_pm_chk
+   * - S-5
+     - A controller raises a transmit ready in one cycle of every two,
+       whatever valid. The bridge showed a first beat only after a cycle
+       with ready high and withdrew it when ready was low, so the channel
+       received nothing.
+     - Hang
+     - A first beat is shown whatever the ready and stays until taken or
+       for 16 cycles. It may then be withdrawn for another channel, and its
+       channel is passed over until its ready rises (Transmit port).
+     - make test-top: tx_ready_pulse, rr_np_credit. a_first_kept,
+       a_retry_after_ready
+   * - S-6
+     - UR completions made at ingress are always Cpl with the byte count of
+       a read. A locked read needs CplLk, configuration and IO requests a
+       Byte Count of 4 and AtomicOps their operand size.
+     - Protocol violation
+     - The completion type and Byte Count follow the request type
+       (Completions made by the bridge).
+     - make test-top: ur_cpl_types
+   * - S-7
+     - A read received with EP set leaves the other side with EP still set,
+       although a transmitter sets EP only on a TLP with data.
+     - Protocol violation
+     - EP is cleared on every forwarded request and completion without
+       data (Header rewrite at egress).
+     - make test-top: ep_read, poison
+   * - S-8
+     - L1_HYST is raised while the permit is high. The write is still in
+       the receive and translation stages, which did not count as activity,
+       so the permit rises again against the old value.
+     - Target missed
+     - A TLP is a datapath request from its first beat until it has left
+       the translation stages (Power management).
+     - make test-top: l1_hyst_raise. a_stages_request
+   * - S-9
+     - At power-up with B's clock stopped and its reset held, A's permit
+       never rises, because status bits from B's unreset flops reach A's
+       busy vector.
+     - Target missed
+     - Status from the other domain is masked while that domain's reset is
+       caught, in both directions.
+     - make test-top: l1_peer_unclocked (random power-up states).
+       a_a_status_masked, a_b_status_masked
+   * - S-10
+     - Two status levels that cross into the other clock are ORs of gates,
+       so a hazard can be captured as a one-cycle false idle.
+     - Hang
+     - Both are registered in their own domain before they cross.
+     - make elab: every bn_sync data input is driven by a flop or a port
+   * - S-11
+     - The timing constraints set no clock uncertainty, input transition or
+       output load, left port-to-port hold unchecked and held the crossings
+       to a full period, more than the shortest source period.
+     - Fault not caught
+     - Uncertainty, transitions and loads are set, the synthesis report
+       checks hold at both corners, the crossings are held to 1,750 ps and
+       make pnr-check rejects a larger limit.
+     - make synth, make pnr-check
+   * - S-12
+     - bn_npt_tags took the tag interface as a modport whose refusal report
+       is an output, and left it undriven, while bn_npt_drain drove the same
+       net. Simulation took the one driver, but synthesis resolved the
+       conflict to a constant, removed the non-posted slot release and left
+       NP receive ready low after the first reads of the gate-level test.
+     - Hang
+     - bn_npt_tags drives the report from the drain's output, so the net has
+       one driver.
+     - make gl-test (reads) on the reduced top netlist
+
+Review of the changed rules
+---------------------------
+
+One reviewer who had no part in the fixes read the requirements and the
+changed specification. V-1 and V-2 changed the design, and the others
+changed the specification only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V-1
+     - A read leaves a few cycles before its tag times out, because the
+       age ran from the grant. The tag returns after its quarantine while
+       the completer may still answer the read, and a new read with the
+       same tag is sent.
+     - Data corruption
+     - The age starts again when the read's first beat is taken at the
+       port. A take in the cycle the age reaches its limit wins over the
+       timeout.
+     - make test-top: timeout_at_port (late-leaving rounds). make test-npt:
+       age_restart. make formal: bn_npt age. a_sent_in_use, a_sent_restart
+   * - V-2
+     - A channel's ready is high once in every 20 cycles while posted
+       writes keep arriving. Its first beat is withdrawn at every pass and
+       never taken.
+     - Hang
+     - A first beat is withdrawn at most once. When it is presented again
+       it stays until taken or cancelled.
+     - make test-top: tx_ready_pulse (ready gaps of 17, 20 and 24 cycles)
+   * - V-3
+     - A cancel by an egress rule and the take of the same first beat meet
+       in one cycle, and the rules gave both outcomes.
+     - Ambiguity
+     - A cancelled request is never presented, so a cancel never applies
+       to a first beat taken in its cycle (Link-down containment).
+     - a_sent_in_use, a_np_sent
+   * - V-4
+     - A held read's tag times out in the cycle of a bus master enable
+       refusal, a requester-down discard or a link-down flush, and no rule
+       ranked the events.
+     - Ambiguity
+     - Requests that meet names the outcome of each pair.
+     - Not yet covered by a directed test
+   * - V-5
+     - The write half was said to hold only at a TLP boundary, and a
+       complete TLP whose header was still in the receive stages had no
+       stated outcome.
+     - Ambiguity
+     - The write half is held at once, and every TLP admitted before the
+       hold and not yet in the crossing is lost whole (Reset of one side).
+     - make test-top: hold_late_header
+   * - V-6
+     - Writes of x wait complete in y's transmit unit when x is reset, and
+       their fate was not stated.
+     - Ambiguity
+     - Not fixed. The design discards them when they wait for credits and
+       delivers them, with the handshake open, when they wait for the
+       ready. Listed in the known issues.
+     - make test-top: reset_held_writes accepts both outcomes
+   * - V-7
+     - The controller requirements allowed a clock stop only in reset,
+       while the stopped-clock tests and Reset of one side stop a clock with
+       its reset high.
+     - Ambiguity
+     - The controller keeps its clock running in L1 and may stop it in any
+       other state.
+     - make test-top: stopped_clock, stopped_reset, stopped_handshake
+   * - V-8
+     - The minimum link-state durations were not listed as a controller
+       requirement, and a shorter down had no stated outcome.
+     - Ambiguity
+     - Requirements on the controller states them, and Link-down
+       containment gives the outcome of a shorter down.
+     - make test-top: cpl_glitch, cpl_glitch_short
+   * - V-9
+     - The features still said that a posted write never waits behind a
+       read or a completion, and the latency target did not name the
+       transmit readies it assumes.
+     - Ambiguity
+     - The README and the latency target state the wait at the port.
+     - make test-top: perf
+   * - V-10
+     - Classification row 1 did not name the request types of its checks,
+       and the poisoned completion rule disagreed with the EP rule.
+     - Ambiguity
+     - Row 1 names MRd and MWr, and a poisoned completion keeps EP only
+       with data.
+     - make test-top: ur_cpl_types, ep_read
+   * - V-11
+     - The cycle of the link-down flush was not stated, so the outcome of a
+       completion taken just before the link reads down was open.
+     - Ambiguity
+     - The flush starts in the cycle after the port first shows down, and
+       the outcome is given for each offset (Requests that meet).
+     - Not yet covered by a directed test
