@@ -135,6 +135,7 @@ ur_cpl_types          UR completions of MRdLk, configuration, IO and AtomicOp re
 ep_read               Reads received with EP set leave with EP clear, a poisoned write keeps it
 l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
 l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
+reset_held_writes     Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
 
@@ -446,6 +447,7 @@ leak_then_burst      Many failed and unaligned reads, then a burst that needs th
 link_down            Link-down flush synthesizes UR completions for every outstanding read
 requester_down       Completions of an absent requester are discarded and tags freed
 cancel_held          A cancelled tag gives one UR completion, a second or late cancel changes nothing, an orphaned tag ends silently, a timing-out tag leaves the live vector a cycle early, and every tag returns after its quarantine
+age_restart          A read that leaves one tick after its grant, or as its age reaches the limit, times out 7 to 8 ticks after it left, and its late answer within that window is delivered
 reset_owed           Reset with completions still owed
 random_backpressure  Random output backpressure
 throughput           512-byte reads against a completer 1.5 us away at link rate (64 and 128 tags)
@@ -476,7 +478,7 @@ listed apart.
 Harness      Task           Mode   Engine           Depth    Properties
 ============ ============== ====== ================ ======== ======================================================================
 bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, also under cancels of any tag at any time, owned and free tags add up to NUM_TAGS
-bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles when the output is always taken
+bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles of its grant or departure when the output is always taken, and a read that left times out no sooner than 7 ticks later
 bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 5 ready cycles of link down
 bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
 bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
