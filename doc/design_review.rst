@@ -218,8 +218,9 @@ that no test reaches yet is marked as not yet covered.
      - Hang
      - The queues feed the transmit unit as separate posted, non-posted and
        completion streams. A first beat not yet taken stays on the port for
-       16 cycles and is then withdrawn if another channel has a TLP to
-       start. Its channel is passed over until its ready rises again.
+       16 cycles and is then withdrawn, at most once, if another channel
+       has a TLP to start. Its channel is passed over until its ready rises
+       again.
      - make formal: bn_ord one_clock. make test-top: tags_busy, and the
        bn_tx checker's assertions in every test
    * - R-6
@@ -519,8 +520,8 @@ so.
        received nothing.
      - Hang
      - A first beat is shown whatever the ready and stays until taken or
-       for 16 cycles. It may then be withdrawn for another channel, and its
-       channel is passed over until its ready rises (Transmit port).
+       for 16 cycles. It may then be withdrawn once for another channel, and
+       its channel is passed over until its ready rises (Transmit port).
      - make test-top: tx_ready_pulse, rr_np_credit. a_first_kept,
        a_retry_after_ready
    * - S-6

@@ -77,8 +77,8 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets |
-| `make test` | Register map test, bn_npt unit tests and the top-level tests, including 12 random seeds |
+| `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets and on the macro branches |
+| `make test` | Register map test, bn_npt unit tests and the top-level tests in six builds, including 14 random seeds |
 | `make test-random SEEDS=N` | N more random seeds on the default build (outside CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
@@ -89,7 +89,7 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
 | `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants` (the whole table) by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
-| `make synth` | Full-size synthesis and slow-corner timing on ASAP7 (outside CI) |
+| `make synth` | Full-size synthesis on ASAP7 and its setup and hold timing at both corners (outside CI) |
 | `make units` | Cells, flops and macros per unit instance, after `make synth` (outside CI) |
 | `make pnr` | The layout flow at both corners and the check of its reports (outside CI). `TOP_PARAMS` sets a reduced size, `SYN_DESIGN` lays out one unit alone |
 | `make gl-xcheck`, `make gl-test`, `make gl-rtl`, `make gl-compare` | The synthesized netlist of the reduced top leaving reset from X in Icarus, the posted, reads and tx_stall tests under transmit backpressure on it in Verilator, the same tests on the RTL at its sizes, and a cycle comparison of the two runs' transmit ports (outside CI) |
