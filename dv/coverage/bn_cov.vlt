@@ -41,4 +41,4 @@ coverage_off -file "*rtl/bn_ord_hold.sv" -lines 163
 // A tag state is only ever loaded with reset or one of its six named values, so the
 // default arm cannot be reached.
 // match: default: state_q[index] <= TAG_QUAR;
-coverage_off -file "*rtl/bn_npt_tags.sv" -lines 349
+coverage_off -file "*rtl/bn_npt_tags.sv" -lines 350
