@@ -882,44 +882,45 @@ builds, which is what the cover point check counts.
 Synthesis checks
 ================
 
-``make synth`` times the synthesized netlist at the slow corner before
-placement. On the top it first checks the constraints: every port must have a
-minimum and a maximum delay, no endpoint may be unconstrained, and every path
-between ``clk_a`` and ``clk_b`` must end at a crossing register under its
-maximum delay. The run fails otherwise and names each path.
+``make synth`` times the synthesized netlist for setup and hold at the slow
+and the fast corner before placement. On the top it first checks the
+constraints: every port must have a minimum and a maximum delay, no endpoint
+may be unconstrained, and every path between ``clk_a`` and ``clk_b`` must end
+at a crossing register under its maximum delay. It then fails on a negative
+setup or hold slack, and counts the hold misses at output ports, macro pins
+and register pins apart. Hold on the top includes the port to port paths of
+every unit, which the unit layouts leave to the top.
 
 The posted and completion data arrays of bn_ord are ``fakeregfile_64x64``
 macros under synthesis, one per 64-bit lane. Their write pins are timed to
 the write clock and ``rdata_out`` from the read clock, and the macro's Liberty
 has no arc between the two clocks, so the array crossing is no longer a path
 in the netlist. Only the header and order arrays, which stay in flops, still
-end a crossing at a read register. A query of the reduced netlist showed a
-lane's ``wdata_in``, ``waddr_in`` and ``wen_in`` checked against the write
-clock and its ``rdata_out`` starting a path on the read clock.
+end a crossing at a read register.
 
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 384,413                      183,523
-Flops                 62,958                       32,916
+Cells                 390,627                      183,164
+Flops                 63,114                       33,036
 SRAM macros           24                           32
 Register file macros  32                           8
-Worst setup slack     +550.4 ps                    +593.9 ps
-Crossing endpoints    465 each way, all excepted   464 each way, all excepted
+Setup, slow corner    +504.2 ps                    +500.5 ps
+Setup, fast corner    +824.1 ps                    +857.1 ps
+Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
+Hold, fast corner     -71.1 ps at 1,593 outputs,   -71.1 ps at 822 outputs,
+                      -21.6 ps at 3,728 macro pins -21.6 ps at 1,376 macro pins
+Crossing endpoints    471 each way, all excepted   470 each way, all excepted
 ===================== ============================ ============================
 
 The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
-Both sizes were first run before a rewrite of the macro condition in
-bn_rf_2c. The reduced top was run again after it and gave the same netlist
-apart from source line attributes, with the same figures. The full size was
-not run again.
-Before the data arrays became macros, the reduced top had 300,045 cells,
-53,908 flops and 720 crossing endpoints each way. Both runs also list six
+Both runs fail on hold, at top-level outputs driven straight from registers
+against the controllers' 5% output hold budget and at macro inputs driven
+straight from registers, because only a layout adds hold buffers and the top
+is not laid out. No register pin misses hold. Both runs also list six
 endpoints that only the reset tree reaches (the last two stages of each reset
 synchronizer and one ready flop of each bn_npt ingress), which are left
-untimed before placement on purpose. All of these runs had a reset catch in
-each crossing half. Those catches are gone, because the halves now take the
-top's catch, and ``make synth`` has not been run since.
+untimed before placement on purpose.
 
 Gate-level runs
 ===============
@@ -962,17 +963,16 @@ gl-compare`` fails unless the two lists are equal.
 Figure                ``make gl-test`` (netlist)     ``make gl-rtl`` (RTL)
 ===================== ============================== ==============================
 posted                passed, 216 TLPs matched       passed, 216 TLPs matched
-reads                 passed, 585 TLPs matched       passed, 585 TLPs matched
+reads                 passed, 588 TLPs matched       passed, 588 TLPs matched
 tx_stall              passed, 144 TLPs matched       passed, 144 TLPs matched
 Scoreboard errors     0                              0
 Check failures        0                              0
 Protocol violations   0                              0
-Posted stalls         5,099 cycles                   5,099 cycles
-Completion stalls     4,751 cycles                   4,751 cycles
-Simulation wall time  59 s                           19 s
+Posted stalls         5,298 cycles                   5,298 cycles
+Completion stalls     4,660 cycles                   4,660 cycles
 ===================== ============================== ==============================
 
-``make gl-compare`` found the 19,133 cycles with a transmit valid equal in the
+``make gl-compare`` found the 19,279 cycles with a transmit valid equal in the
 two runs. An RTL run left at the default 32 KB buffer differed from the
 netlist in the reads test, where it forwarded a read about 185 cycles earlier
 than the 8 KB netlist, which waited for buffer space.
