@@ -154,7 +154,7 @@ the same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
-| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +796.4 ps, +56.0 ps | +920.1 ps, +32.6 ps | 8 minutes, 1.9 GB |
+| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +794.4 ps, +48.5 ps | +917.0 ps, +30.7 ps | about 9 minutes |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
 | bn_rx, full size | 5,941 | passed: every net routed, 0 DRC violations, 22 hold buffers | +388.7 ps, +43.4 ps | +749.2 ps, +22.7 ps | 40 minutes, 9.7 GB |
