@@ -119,7 +119,7 @@ present RTL unless the row says otherwise. The targets are the requirements' fig
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, all 27 rows | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different, on bn_npt_tags before the age restart, not run again | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 606 s on eight cores shared with a synthesis run, 3,742 CPU-seconds: simulation lane 2,732 (lint and test 1,596, mutants 1,134), proof lane 1,009 (formal 995). So at least 31 minutes on two cores, over the target. Not run on two cores | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 549 s on eight otherwise idle cores, 3,632 CPU-seconds: simulation lane 2,707 (lint and test 1,567, mutants 1,139), proof lane 924 (formal 909). So at least 30.3 minutes on two cores, over the target. Not run on two cores | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 390,627 cells, 63,114 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +504.2 ps at the slow corner and +824.1 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 183,164 cells, 33,036 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +500.5 ps at the slow corner and +857.1 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 822 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,298 posted and 4,660 completion cycles stalled inside a TLP | `make gl-test` |
@@ -230,8 +230,8 @@ not passed on every unit and the top-level netlist misses hold before placement.
   bn_npt_drain leave the transmit unit's cancel and take reports to the tag table undriven.
 - Formal time limit: a formal run is stopped at 1,800 CPU-seconds (FORMAL_TIMEOUT) or at four
   times that in wall clock.
-- CI time: `.ci/run` used 3,742 CPU-seconds on eight cores, so it needs at least 31 minutes on
-  two cores of its own, over the half hour. It has not been run to its end on two cores.
+- CI time: `.ci/run` used 3,632 CPU-seconds on eight cores, so it needs at least 30.3 minutes
+  on two cores of its own, over the half hour. It has not been run to its end on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
   under its write enable, and a four-state simulator can hold such a flop unknown through
