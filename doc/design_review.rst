@@ -2,38 +2,30 @@
 Design review
 =============
 
-The plan of Bernina-NTB was reviewed before design work began, by reviewers
-who had no part in it and saw only the requirements and the plan. They worked
-concrete cases through it step by step and recomputed its budgets. Every
-finding below was shown with a failing case, and the plan was changed to fix
-it. A second review of the changed plan found the cases R-1 to R-6. The
-cases L-1 and L-2 were found later, while the held reset of the crossings was
-proved and built, and the cases T-1 to T-5 were found by top-level tests
-written from the specification and by the timing constraints. The cases P-1
-to P-5 were found later by proofs, unit tests, the random test and the
-stopped-clock reset test, and P-6 by reading the refusal path. The design
-was changed to fix each of them. The Bernina-NTB interface specification
-describes the design as fixed. A review of the later change to register-file
-macros found D-13 to D-15, and later tests found S-1 to S-12 and a review of
-the fixes V-1 to V-11, each with a table of its own below.
+Bernina-NTB handles each case below by a rule of its design or of its
+specification. A row gives the case and what it breaks in a design without
+the rule, its severity, the rule, and the make target with the test,
+assertion or proof task that runs it. The rules are stated in the
+Bernina-NTB interface specification, and the results of the runs are given
+in the Bernina-NTB test plan. A case that no directed test reaches is marked
+as not yet covered.
 
-The last column names the make target and the test or proof task that runs
-each case. Their results are kept in the Bernina-NTB test plan, and a case
-that no test reaches yet is marked as not yet covered.
+Queues, tags, power and reset
+=============================
 
 .. list-table::
    :header-rows: 1
    :widths: 6 34 12 28 20
 
    * - Id
-     - Failing case
+     - Case
      - Severity
-     - Fix
+     - Rule
      - Test or run
    * - D-1
-     - Ingress goes idle and its clock enable falls. Receive ready was
-       qualified by that enable, so every ready drops, the controller never
-       raises valid, and the enable, which only a valid could raise, never
+     - Ingress goes idle and its clock enable falls. If receive ready is
+       qualified by that enable, every ready drops, the controller never
+       raises valid, and the enable, which only a valid can raise, never
        rises again. Register-file completions and the completion-buffer
        drain, whose producers sit in another gated group, lock the same way.
      - Hang
@@ -43,9 +35,10 @@ that no test reaches yet is marked as not yet covered.
      - make test-top: power, regs, idle_gaps (gaps of 0 to 40 cycles on
        every channel). Clock gating is on in every top-level test
    * - D-2
-     - At 10% load the ingress enable stays on for four beats plus the
-       receive, translation, write and count stages and the fall delay,
-       12 to 14 cycles per write against the 12 allowed.
+     - If header and payload share one path, the ingress enable at 10% load
+       stays on for four beats plus the receive, translation, write and
+       count stages and the fall delay, 12 to 14 cycles per write against
+       the 12 allowed.
      - Target missed
      - Header and payload take separate paths. Payload goes from the landing
        register straight into the queue array, so the wide path is clocked
@@ -67,11 +60,12 @@ that no test reaches yet is marked as not yet covered.
        handshake), l1_every_offset (a doorbell, a write and a completion at
        every offset 0 to 48, both sides)
    * - D-4
-     - Waiting requests and completions compare a snapshot of the posted
-       sequence number with a finite sent count. A read that waits 675
-       cycles for a tag sees 83 writes pass a 4-bit count and stays blocked,
-       or a plain compare lets it pass two earlier writes. An ID-based
-       ordering entry left alone during a long burst wraps the same way.
+     - Waiting requests and completions that compare a snapshot of the
+       posted sequence number with a finite sent count can misorder. A read
+       that waits 675 cycles for a tag sees 83 writes pass a 4-bit count and
+       stays blocked, or a plain compare lets it pass two earlier writes. An
+       ID-based ordering entry left alone during a long burst wraps the same
+       way.
      - Hang or ordering violation
      - Sequence numbers are log2(posted capacity) + 2 bits wide. Each waiting
        entry has a cleared flag, set by parallel compares with every
@@ -90,10 +84,10 @@ that no test reaches yet is marked as not yet covered.
      - make model (bn_ord_sel). make test-top: rid_rewrite
    * - D-6
      - A host writes a segment base and then writes through that segment.
-       The register commits at the end of the header pipeline, after the
-       data write was translated with the old base, so the data lands in the
-       old buffer. Enabling a segment or adding a requester ID and using it
-       at once gives a false unsupported request.
+       If the register commits at the end of the header pipeline, the data
+       write is translated with the old base and lands in the old buffer.
+       Enabling a segment or adding a requester ID and using it at once
+       gives a false unsupported request.
      - Data corruption
      - A BAR0 write to a register that admission or translation reads holds
        every receive ready low until it has taken effect.
@@ -159,9 +153,10 @@ that no test reaches yet is marked as not yet covered.
        headers. Deeper storage is capped by the read-side backlog.
      - make test-top: perf, read_perf
    * - D-12
-     - The link-down drain bound counted one beat per cycle, but synthesized
-       completions leave at the requester side's rate, and not at all while
-       that side is in L1 or has no credits, so no bound can be proved.
+     - A link-down drain bound that counts one beat per cycle cannot be
+       proved, because synthesized completions leave at the requester
+       side's rate, and not at all while that side is in L1 or has no
+       credits.
      - Proof cannot pass
      - The drain is stated in two parts. Local containment of the failed
        side is bounded in its own cycles. Delivery of owed completions is
@@ -184,7 +179,7 @@ that no test reaches yet is marked as not yet covered.
        model (bn_msgs)
    * - R-2
      - Side A is reset while posted writes from B are in the crossing. The
-       published and released counts, cleared by the reset, could reach the
+       published and released counts, cleared by the reset, can reach the
        other half before its reset request, so B's half sees stale space or
        A's half sees an old count and sends an old posted write again.
      - Data corruption
@@ -272,8 +267,8 @@ that no test reaches yet is marked as not yet covered.
      - A read waits at the head of the non-posted queue for a tag when the
        link toward it goes down. Every tag is quarantined after the flush,
        so the read stays queued past the local containment bound, and a
-       read discarded for a requester that went down still took a tag and
-       later timed out.
+       read discarded for a requester that went down still takes a tag and
+       later times out.
      - Bound missed, false timeout
      - A read waiting for its tag turns into a refusal once containment
        starts, and into a discard, without a tag, when its requester goes
@@ -288,26 +283,26 @@ that no test reaches yet is marked as not yet covered.
      - A held read half counts as empty when bn_pm asks what is queued.
      - make test-top: l1_peer_reset
    * - T-4
-     - The side-down status crossed to the other clock as the OR of the
-       reset and a decode of the link-state port, so a glitch of that gate
-       could be captured by the synchronizer.
+     - If the side-down status crosses to the other clock as the OR of the
+       reset and a decode of the link-state port, a glitch of that gate can
+       be captured by the synchronizer.
      - Metastability hazard
      - The link state is registered in its own clock, and reset and link
        state cross as separate bits, combined after the synchronizer.
-     - Found in the timing of the synthesized reduced top with the crossing
-       constraints, which has not been rerun since the fix. make test-top:
-       link_down, down_drain, stopped_clock
+     - make elab: every bn_sync data input is driven by a flop or a port.
+       make test-top: link_down, down_drain, stopped_clock
    * - T-5
-     - Writes already handed to bn_tx when the link goes down are discarded
-       but not counted, so CNT_PEER_DROP reads 1 for 3 lost writes.
+     - Writes already handed to bn_tx when the link goes down are discarded.
+       If bn_tx does not report them, CNT_PEER_DROP reads 1 for 3 lost
+       writes.
      - Wrong count
      - bn_tx reports each write it discards at its last beat, and bn_regs
        counts it in CNT_PEER_DROP.
      - make test-top: down_drain
    * - P-1
-     - A reset that hits a held-reset handshake in progress makes the next
-       handshake take 18 cycles, and with two clocks a single reset takes
-       17 cycles of each clock, against the 16 the specification states.
+     - A reset that hits a held-reset handshake in progress can make the
+       next handshake take 18 cycles, and with two clocks a single reset can
+       take 17 cycles of each clock, against the 16 of the specification.
      - Bound missed
      - A half leaves CLEAR as soon as it sees the other half outside STOP
        with its reset low, and falls back on that reset. The write half
@@ -318,9 +313,9 @@ that no test reaches yet is marked as not yet covered.
        reset_held_edge, stopped_clock
    * - P-2
      - At the smallest queue depths, a link down meets a full non-posted
-       queue toward the down side. The refusal queue of bn_npt_drain holds
-       two entries and waits behind synthesized completions, so reads are
-       refused past the local containment bound.
+       queue toward the down side. A refusal queue of two entries in
+       bn_npt_drain that waits behind synthesized completions refuses reads
+       past the local containment bound.
      - Bound missed
      - The refusal queue holds NP_DEPTH entries, and refusals and
        synthesized completions take turns at TLP boundaries.
@@ -352,16 +347,16 @@ that no test reaches yet is marked as not yet covered.
        cycle more, unless a reset of the returning side overlapped its own.
        The chain clears only after the returning half has seen the reset,
        so none of its stale steps is taken as an answer, and no count is
-       cleared while they may read it. The asynchronous set reaches no logic except the
-       synchronizers.
+       cleared while they may read it. The asynchronous set reaches no
+       logic except the synchronizers.
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
        recover_rd. make test-top: stopped_handshake
    * - P-5
      - Side A's clock stops, and side B is reset from start to end while
-       it is stopped. A saw B's reset only through a synchronizer sample,
-       which a stopped clock never takes, so B's reads outstanding on A's
-       link were not orphaned, and after A's clock returned their
-       completions reached B under tags from before its reset.
+       it is stopped. If A sees B's reset only through a synchronizer
+       sample, which a stopped clock never takes, B's reads outstanding on
+       A's link are not orphaned, and after A's clock returns their
+       completions reach B under tags from before its reset.
      - Stale state
      - Each side's reset reaches the other side through bn_rst_catch,
        whose set chain holds a reset that began and ended while the clock
@@ -369,13 +364,13 @@ that no test reaches yet is marked as not yet covered.
        sees it through one synchronous signal, so the reads are orphaned.
      - make test-top: stopped_reset
    * - P-6
-     - The refusal queue's depth of NP_DEPTH rested on the other side
-       seeing the link down before the slots freed by refusals reach it,
+     - A refusal queue of NP_DEPTH entries has room only if the other side
+       sees the link down before the slots freed by refusals reach it,
        which no rule enforces at every clock ratio. Refusals made while bus
        mastering is off also stay queued while the requester takes no
        completions. Either way a read refused at the start of containment
-       finds the queue full and waits on the requester side, past the local
-       containment bound.
+       can find the queue full and wait on the requester side, past the
+       local containment bound.
      - Bound missed
      - A read refused toward a requester that is up keeps its non-posted
        slot until its UR completion leaves bn_npt. bn_ord returns these
@@ -388,24 +383,23 @@ that no test reaches yet is marked as not yet covered.
 Register-file macros
 ====================
 
-The posted and completion data arrays of bn_ord were later mapped onto the
-ASAP7 register-file macro fakeregfile_64x64 under synthesis. One reviewer who
-had no part in the change read the requirements and the changed plan. D-13
-and D-14 changed the plan, the specification and the tests. D-15 needed no
-change, as its row states.
+Under synthesis the posted and completion data arrays of bn_ord are built
+from the ASAP7 register-file macro fakeregfile_64x64. D-13 and D-14 are
+rules of the specification and of the tests, and D-15 needs no change of the
+RTL.
 
 .. list-table::
    :header-rows: 1
    :widths: 6 34 12 28 20
 
    * - Id
-     - Failing case
+     - Case
      - Severity
-     - Fix
+     - Rule
      - Test or run
    * - D-13
      - B's transmit ready drops in the middle of a four-beat posted write.
-       Beat 2 was read and waits in the read register while the egress
+       Beat 2 has been read and waits in the read register while the egress
        clock keeps running with the read enable low. A macro model that
        drives unknown data or changes its output on such a cycle sends
        beat 2 as unknown or stale data. Reading the word again instead can
@@ -423,48 +417,44 @@ change, as its row states.
        the macro build, with transmit backpressure inside TLPs.
        bn_ord_data_chk in every top-level build
    * - D-14
-     - The macro branch of bn_rf_2c is selected only under synthesis, so
-       every CI build runs the flop array. Swapped write and read clocks, a
-       mis-sliced 64-bit lane or a read enable tied high pass every CI
-       target and reach layout unseen.
+     - If the macro branch of bn_rf_2c is selected only under synthesis,
+       every test build runs the flop array. Swapped write and read clocks,
+       a mis-sliced 64-bit lane or a read enable tied high then pass every
+       CI target and reach layout unseen.
      - Fault not caught
      - The macro build of the top-level tests sets the SYNTHESIS define
        and compiles the models of the fakeregfile and fakeram macros and of
        the ICG cell, so the tests run the tiled macros. make lint reads the
        same branches at the reduced size.
      - make test-top: every run of the macro build. make lint: macro
-       configuration. make gl-test (posted, with backpressure) on a netlist
-       with the macros is not yet run
+       configuration. make gl-test (posted, reads and tx_stall with
+       transmit backpressure) on the reduced top netlist with the macros
    * - D-15
      - At DATA_W 128, a posted queue of MPS/64 + 8 beats holds 12 beats,
        less than one 256-byte write, so admission never fits and receive
        ready stays low.
      - None in the RTL
-     - No change. The RTL sizes the data queues in bytes, P_DATA_BEATS =
+     - The RTL sizes the data queues in bytes, P_DATA_BEATS =
        8 × MPS / DATA_W + 8, which is 40 beats at DATA_W 128 and fits the
        64 words of one macro, two macros wide.
-     - make lint: macro configuration (DATA_W 128, 40-beat queues). The
-       reduced-top synthesis and make gl-test ran at these sizes on the RTL
-       before the macros
+     - make lint: macro configuration (DATA_W 128, 40-beat queues). make
+       synth 'TOP_PARAMS=$(GL_TOP_PARAMS)' and make gl-test at these sizes
 
-Cases found by tests from the specification
-===========================================
+Ports, transmit unit and implementation
+=======================================
 
-Top-level tests written from the specification by engineers who had not read
-the RTL found the cases S-1 to S-10 on the design described above, and S-11
-and S-12 came from the timing constraints and the gate-level test. Each of
-S-1 to S-10 was reproduced by a new test that failed before the fix and
-passes after it. The fixes changed the specification where the table says
-so.
+Each of S-1 to S-10 has a directed test that was shown to fail on the
+design without its rule and that passes with it. Where the rule is part of
+the specification, the row names its section.
 
 .. list-table::
    :header-rows: 1
    :widths: 6 34 12 28 20
 
    * - Id
-     - Failing case
+     - Case
      - Severity
-     - Fix
+     - Rule
      - Test or run
    * - S-1
      - A posted write is admitted at A one cycle before B is reset. Its
@@ -507,17 +497,18 @@ so.
        build). bn_tx_hold_chk: no forwarded start after a cycle with bus
        mastering off
    * - S-4
-     - A completion waits at A's transmit port for its ready. Nothing else
-       is queued toward A, so A's L1 permit rises and wake stays low in L1.
+     - A completion waits at A's transmit port for its ready, and nothing
+       else is queued toward A. If a TLP held in the transmit unit is not
+       counted as work, A's L1 permit rises and wake stays low in L1.
      - Hang
      - Every TLP held in the transmit unit counts as work toward its side
        (Power management).
      - make test-top: cpl_held_l1. bn_tx_pm_chk
    * - S-5
      - A controller raises a transmit ready in one cycle of every two,
-       whatever valid. The bridge showed a first beat only after a cycle
-       with ready high and withdrew it when ready was low, so the channel
-       received nothing.
+       whatever valid. A bridge that shows a first beat only after a cycle
+       with ready high, and withdraws it when ready is low, never sends
+       anything on that channel.
      - Hang
      - A first beat is shown whatever the ready and stays until taken or
        for 16 cycles. It may then be withdrawn once for another channel, and
@@ -525,9 +516,10 @@ so.
      - make test-top: tx_ready_pulse, rr_np_credit. a_first_kept,
        a_retry_after_ready
    * - S-6
-     - UR completions made at ingress are always Cpl with the byte count of
-       a read. A locked read needs CplLk, configuration and IO requests a
-       Byte Count of 4 and AtomicOps their operand size.
+     - A UR completion made at ingress as a Cpl with the byte count of a
+       read is wrong for other requests. A locked read needs CplLk,
+       configuration and IO requests a Byte Count of 4 and AtomicOps their
+       operand size.
      - Protocol violation
      - The completion type and Byte Count follow the request type
        (Completions made by the bridge).
@@ -540,69 +532,71 @@ so.
        data (Header rewrite at egress).
      - make test-top: ep_read, poison
    * - S-8
-     - L1_HYST is raised while the permit is high. The write is still in
-       the receive and translation stages, which did not count as activity,
-       so the permit rises again against the old value.
+     - L1_HYST is raised while the permit is high and a write is still in
+       the receive and translation stages. If those stages do not count as
+       activity, the permit rises again against the old value.
      - Target missed
      - A TLP is a datapath request from its first beat until it has left
        the translation stages (Power management).
      - make test-top: l1_hyst_raise. a_stages_request
    * - S-9
      - At power-up with B's clock stopped and its reset held, A's permit
-       never rises, because status bits from B's unreset flops reach A's
-       busy vector.
+       never rises when status bits from B's unreset flops reach A's busy
+       vector.
      - Target missed
      - Status from the other domain is masked while that domain's reset is
        caught, in both directions.
      - make test-top: l1_peer_unclocked (random power-up states).
        a_a_status_masked, a_b_status_masked
    * - S-10
-     - Two status levels that cross into the other clock are ORs of gates,
-       so a hazard can be captured as a one-cycle false idle.
+     - A status level that crosses into the other clock as an OR of gates
+       can be captured mid-hazard as a one-cycle false idle.
      - Hang
-     - Both are registered in their own domain before they cross.
+     - Each status level is registered in its own domain before it
+       crosses.
      - make elab: every bn_sync data input is driven by a flop or a port
    * - S-11
-     - The timing constraints set no clock uncertainty, input transition or
-       output load, left port-to-port hold unchecked and held the crossings
-       to a full period, more than the shortest source period.
+     - Timing constraints without clock uncertainty, input transition or
+       output load, without a port-to-port hold check and with the
+       crossings held to a full period, more than the shortest source
+       period, let timing faults reach layout.
      - Fault not caught
      - Uncertainty, transitions and loads are set, the synthesis report
        checks hold at both corners, the crossings are held to 1,750 ps and
        make pnr-check rejects a larger limit.
      - make synth, make pnr-check
    * - S-12
-     - bn_npt_tags took the tag interface as a modport whose refusal report
-       is an output, and left it undriven, while bn_npt_drain drove the same
-       net. Simulation took the one driver, but synthesis resolved the
-       conflict to a constant, removed the non-posted slot release and left
-       NP receive ready low after the first reads of the gate-level test.
+     - bn_npt_tags takes the tag interface as a modport whose refusal
+       report is an output. If it leaves that output undriven while
+       bn_npt_drain drives the same net, simulation takes the one driver,
+       but synthesis resolves the conflict to a constant, removes the
+       non-posted slot release and leaves NP receive ready low after the
+       first reads of the gate-level test.
      - Hang
      - bn_npt_tags drives the report from the drain's output, so the net has
        one driver.
      - make gl-test (reads) on the reduced top netlist
 
-Review of the changed rules
----------------------------
+Rules of the specification
+==========================
 
-One reviewer who had no part in the fixes read the requirements and the
-changed specification. V-1 and V-2 changed the design, and the others
-changed the specification only.
+V-1 and V-2 are rules of the design. The others are statements of the
+specification only.
 
 .. list-table::
    :header-rows: 1
    :widths: 6 34 12 28 20
 
    * - Id
-     - Failing case
+     - Case
      - Severity
-     - Fix
+     - Rule
      - Test or run
    * - V-1
-     - A read leaves a few cycles before its tag times out, because the
-       age ran from the grant. The tag returns after its quarantine while
-       the completer may still answer the read, and a new read with the
-       same tag is sent.
+     - A read leaves a few cycles before its tag times out. If the age runs
+       from the grant alone, the tag returns after its quarantine while the
+       completer may still answer the read, and a new read with the same
+       tag is sent.
      - Data corruption
      - The age starts again when the read's first beat is taken at the
        port. A take in the cycle the age reaches its limit wins over the
@@ -611,74 +605,74 @@ changed the specification only.
        age_restart. make formal: bn_npt age. a_sent_in_use, a_sent_restart
    * - V-2
      - A channel's ready is high once in every 20 cycles while posted
-       writes keep arriving. Its first beat is withdrawn at every pass and
-       never taken.
+       writes keep arriving. A first beat that can be withdrawn at every
+       pass is never taken.
      - Hang
      - A first beat is withdrawn at most once. When it is presented again
        it stays until taken or cancelled.
      - make test-top: tx_ready_pulse (ready gaps of 17, 20 and 24 cycles)
    * - V-3
      - A cancel by an egress rule and the take of the same first beat meet
-       in one cycle, and the rules gave both outcomes.
+       in one cycle, and only one outcome may apply.
      - Ambiguity
      - A cancelled request is never presented, so a cancel never applies
        to a first beat taken in its cycle (Link-down containment).
      - a_sent_in_use, a_np_sent
    * - V-4
      - A held read's tag times out in the cycle of a bus master enable
-       refusal, a requester-down discard or a link-down flush, and no rule
-       ranked the events.
+       refusal, a requester-down discard or a link-down flush, and each
+       pair of events needs a rank.
      - Ambiguity
      - Requests that meet names the outcome of each pair.
      - Not yet covered by a directed test
    * - V-5
-     - The write half was said to hold only at a TLP boundary, and a
-       complete TLP whose header was still in the receive stages had no
-       stated outcome.
+     - The cycle at which the write half is held, and the outcome of a
+       complete TLP whose header is still in the receive stages then, must
+       be stated.
      - Ambiguity
      - The write half is held at once, and every TLP admitted before the
        hold and not yet in the crossing is lost whole (Reset of one side).
      - make test-top: hold_late_header
    * - V-6
      - Writes of x wait complete in y's transmit unit when x is reset, and
-       their fate was not stated.
+       the specification does not state their fate.
      - Ambiguity
-     - Not fixed. The design discards them when they wait for credits and
+     - Open. The design discards them when they wait for credits and
        delivers them, with the handshake open, when they wait for the
-       ready. Listed in the known issues.
+       ready. The case is listed among the known issues.
      - make test-top: reset_held_writes accepts both outcomes
    * - V-7
-     - The controller requirements allowed a clock stop only in reset,
-       while the stopped-clock tests and Reset of one side stop a clock with
-       its reset high.
+     - The stopped-clock tests and Reset of one side stop a clock with its
+       reset high, which a clock stop allowed only in reset would forbid.
      - Ambiguity
      - The controller keeps its clock running in L1 and may stop it in any
        other state.
      - make test-top: stopped_clock, stopped_reset, stopped_handshake
    * - V-8
-     - The minimum link-state durations were not listed as a controller
-       requirement, and a shorter down had no stated outcome.
+     - The minimum link-state durations bind the controller, and a shorter
+       down needs a stated outcome.
      - Ambiguity
      - Requirements on the controller states them, and Link-down
        containment gives the outcome of a shorter down.
      - make test-top: cpl_glitch, cpl_glitch_short
    * - V-9
-     - The features still said that a posted write never waits behind a
-       read or a completion, and the latency target did not name the
-       transmit readies it assumes.
+     - A posted write can wait at the transmit port behind a read or a
+       completion that waits for its ready, and the latency target assumes
+       given transmit readies.
      - Ambiguity
-     - The README and the latency target state the wait at the port.
+     - The feature list and the latency target state the wait at the
+       port, and the latency target names the readies it assumes.
      - make test-top: perf
    * - V-10
-     - Classification row 1 did not name the request types of its checks,
-       and the poisoned completion rule disagreed with the EP rule.
+     - Classification row 1 must name the request types of its checks, and
+       the poisoned completion rule must agree with the EP rule.
      - Ambiguity
      - Row 1 names MRd and MWr, and a poisoned completion keeps EP only
        with data.
      - make test-top: ur_cpl_types, ep_read
    * - V-11
-     - The cycle of the link-down flush was not stated, so the outcome of a
-       completion taken just before the link reads down was open.
+     - The outcome of a completion taken just before the link reads down
+       depends on the cycle of the link-down flush, which must be stated.
      - Ambiguity
      - The flush starts in the cycle after the port first shows down, and
        the outcome is given for each offset (Requests that meet).
