@@ -7,7 +7,7 @@ transaction layer. Each side runs on its own controller's user clock, and the
 two clocks are asynchronous. TLP traffic crosses between them only inside the
 queue unit of each direction, so every other unit runs on one clock. The
 ports, registers and rules that you see from outside are given in the
-Bernina-NTB interface specification. This page describes the units, for
+Bernina-NTB interface specification, and the units are described below for
 integration and debug.
 
 Block diagram
@@ -165,9 +165,12 @@ single modules, and the other units contain these submodules, one per file:
 The assertions of each unit are placed in a bound checker module named after
 it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_ord_rd_out_chk, bn_npt_chk,
 bn_tx_chk, bn_tx_arb_chk, bn_regs_chk and bn_pm_chk), which simulation
-compiles and synthesis never reads. bn_ord_data_chk is bound twice into
-bn_ord, once for each data array. bn_tx_pm_chk is bound into bn_top once per
-side and checks the L1 permit and wake against the TLPs held in bn_tx.
+compiles and synthesis never reads. bn_tx_hold_chk is also bound into
+bn_tx and checks the held requests against the egress rules, and
+bn_ord_data_chk is bound twice into bn_ord, once for each data array.
+bn_tx_pm_chk is bound into bn_top once per side and checks the L1 permit and
+wake against the TLPs held in bn_tx. bn_top_chk checks the refusal slots and
+the status masks across the units.
 
 Storage, clock gates and synchronizers are placed only through these
 wrappers:
@@ -203,8 +206,8 @@ size of ``GL_TOP_PARAMS`` (DATA_W 128, 40 beats) 2 per array. The header and
 order arrays stay flops, and so does a data array deeper than 64 beats or
 one whose width is not a multiple of 64. The model of the macro in
 ``dv/gl/fakeregfile_models.v`` is written from its Liberty pins and holds its
-output while the read enable is low, as the contract of bn_rf_2c in the
-specification requires (Queue storage). The macro build of the top-level
+output while the read enable is low, as the Bernina-NTB interface
+specification requires of bn_rf_2c (Queue storage). The macro build of the top-level
 tests sets the same define, so the tiled macros also run in CI.
 
 Clock domains
@@ -267,9 +270,10 @@ and the crossing counts are not cleared while a stale step may still read them.
 The wait also ends when the half's own catch of the other side's reset is still
 high two cycles after its release. The other side's reset then overlapped its
 own, and a half that was reset has reset its synchronizers too, so it has
-nothing stale to act on. Both halves then leave reset as fast as before, which
+nothing stale to act on. Both halves then leave reset without the wait, which
 keeps the start-up handshake within its bound.
 
 For timing, the two clocks have no paths between them except into bn_sync,
-the set chains of bn_rst_catch and the dual-clock arrays, and every such path
-should be constrained as asynchronous.
+the set chains of bn_rst_catch and the read registers of dual-clock arrays
+built from flops. Each such path is held to a maximum delay below the
+shortest source period and carries no hold check.
