@@ -39,10 +39,10 @@ fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
 The top-level tests run in six builds. The default build has the default
-parameters, small has 8 tags, 4 segments and 8 requester-ID entries, large has
-128, 64 and 64, and these three set CPL_TIMEOUT_RESET to 64 so that the read
-quarantine after reset lasts about 512 cycles. The plain build keeps every
-parameter at its default and checks the reset value of CPL_TIMEOUT. The
+parameters, small has 8 tags, 4 segments and 8 requester-ID entries, and large
+has 128, 64 and 64. Every build but plain sets CPL_TIMEOUT_RESET to 64, so that
+the read quarantine after reset lasts about 512 cycles. The plain build keeps
+every parameter at its default and checks the reset value of CPL_TIMEOUT. The
 macro build runs the macro models (see Macro build), and the narrow build
 sets DATA_W to 128 for the posted and held-header tests. The throughput,
 translation and read tests run with the two clocks 0.5% apart.
@@ -51,10 +51,9 @@ Each controller model decides its transmit readies from a policy and the link
 state alone, and never from the bridge's valids, as the transmit port rules
 require of a controller. A test sets each channel's policy: ready high at
 random in a given share of cycles, held low, or high for one cycle in every 2
-to 8 cycles. The random policy never keeps
-ready low for more than 16 cycles in a row. The model checks the rule at both
-ends of the port in every cycle, and a breach is a protocol violation that
-fails the test:
+to 8 cycles. The random policy never keeps ready low for more than 16 cycles
+in a row. The model checks the rule at both ends of the port in every cycle,
+and a breach is a protocol violation that fails the test:
 
 * A first beat that was not taken stays on its channel, unchanged, in every
   following cycle in L0 until it has been presented for 16 cycles.
@@ -141,12 +140,14 @@ random                Mixed traffic both ways for 100,000 cycles (60,000 in the 
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
-first-cycle reset tests. A fifth build, min, sets every queue depth to the
-smallest the specification allows and runs the sweep and the link-down, flush
-and refusal_window tests, so its a_drain_bound assertion checks the local
-containment bound at those depths. It runs with ``make DV_CONFIGS=min
-test-top``, outside CI. A test listed in ``dv/tests/known_issues.txt`` still
-runs and prints its result, but its failure does not fail the target.
+first-cycle reset tests. Small also runs stopped_reset, timeout_at_port and
+egress_requester_down, and plain runs cpl_timeout_reset. A further build, min,
+sets every queue depth to the smallest the specification allows and runs the
+sweep and the link-down, flush and refusal_window tests, so its a_drain_bound
+assertion checks the local containment bound at those depths. It runs with
+``make DV_CONFIGS=min test-top``, outside CI. A test listed in
+``dv/tests/known_issues.txt`` still runs and prints its result, but its
+failure does not fail the target.
 
 Macro build
 -----------
@@ -162,13 +163,14 @@ posted, reads, perf and the random runs drop the transmit readies at random,
 also in the middle of a TLP, so a beat waits in the read register of a data
 array while the read enable is low.
 
-In the last ``make test-top`` every test of the macro build passed, and perf,
-read_perf, power and power_mixed gave the same figures as in the default
-build (99.95% posted throughput both ways, 22.2 and 20.5 cycles posted
-latency, 90.6% of the read completion rate, worst enable duty 8.6% in power
-and 12.2% in power_mixed). tx_stall saw 465 and 355 posted beats and 450 and
-485 completion beats stalled inside a TLP at sides A and B. The build took
-190 CPU-seconds without a primed ccache, and its nine simulations 33.
+In ``make DV_CONFIGS=macro test-top`` every test of the macro build passed,
+and perf, read_perf, power and power_mixed gave the same figures as the
+default build (99.95% posted throughput both ways, a worst posted latency of
+15.0 cycles both ways, 90.6% of the read completion rate, worst enable duty
+9.9% in power and 12.2% in power_mixed). tx_stall saw 413 and 382 posted
+beats and 474 and 462 completion beats stalled inside a TLP at sides A and
+B. The build took 173 CPU-seconds without a primed ccache, and its nine
+simulations about 30.
 
 bn_ord_data_chk, which every build carries, checks each data array against a
 shadow copy of its writes:
@@ -184,8 +186,8 @@ a_use_read_data     The read data under a data beat equal the word as written be
 =================== ================================================================================
 
 Its cover point c_held_inside_tlp counts the cycles in which a data beat other
-than the first of its TLP waits with its ready low. In the macro build it was
-hit 2,983 times in tx_stall, 278 in posted and 26 in reads.
+than the first of its TLP waits with its ready low. In the same run of the
+macro build it was hit 1,722 times in tx_stall, 66 in posted and 27 in reads.
 
 Four deliberate faults of the macro branch were applied one at a time to
 copies of the tree, never to the product, and each copy's macro build ran
@@ -284,22 +286,23 @@ merge, so a request that overtakes its writes is hidden when a later request
 of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
-each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
-1000 on the default build. SEED_FIRST sets the first seed, RANDOM_CONFIG
-another build of DV_CONFIGS, RANDOM_ARGS more plusargs such as the clock
-periods, and RANDOM_NAME the prefix of the run names, so that runs with
-different clocks keep their own logs. For example, ``make test-random SEEDS=8
+each in small and large), and so do seeds 113 and 114 of the macro build.
+``make test-random SEEDS=N`` runs N more seeds from 1000 on the default build.
+SEED_FIRST sets the first seed, RANDOM_CONFIG another build of DV_CONFIGS,
+RANDOM_ARGS more plusargs such as the clock periods, and RANDOM_NAME the
+prefix of the run names, so that runs with different clocks keep their own
+logs. For example, ``make test-random SEEDS=8
 SEED_FIRST=1200 RANDOM_CONFIG=large RANDOM_NAME=skew
 RANDOM_ARGS='+A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233'`` runs eight seeds of the
 large build with B's clock 0.5% slower.
 
-The table gives the seeds run outside CI with ``make test-random``, with the
-transmit ready checks and the pulsed ready policy in place, on the RTL before
-the non-posted slot was held for each refusal. Every row ran before fix 3 of
-the random test below, and the rows of seeds up to 1029 and
-of the small and large builds also before fixes 1 and 2. The fixes change
-only the test's bookkeeping, and each failing seed was run again after its
-fix.
+The table gives the seeds run outside CI with ``make test-random`` on earlier
+RTL, in which a refused read did not hold its non-posted slot, with the
+transmit ready checks and the pulsed ready policy in place. Every row ran
+without the third rule of the random test below, and the rows of seeds up to
+1029 and of the small and large builds also without the first two. The rules
+change only the test's bookkeeping, and each failing seed was run again with
+its rule.
 
 ======= =============================== ============ ==================================================
 Build   Clocks                          Seeds        Result
@@ -313,24 +316,25 @@ small   A 0.5% slower                   1100 to 1109 10 passed
 large   B 0.5% slower                   1200 to 1207 8 passed
 ======= =============================== ============ ==================================================
 
-The failures were faults of the random test, not of the design:
+The failures were faults of the random test, not of the design. The test
+follows a rule against each of them:
 
-1. A read queued as the far link returned has two outcomes. When it was
-   forwarded and then lost in a reset of the far side, the test still
-   expected its timeout completion, because it had kept the refused
-   outcome's bookkeeping. A read that leaves at the far side is now settled
-   as forwarded.
-2. A stray completion that the completer sent to a side that was reset, while
-   its configuration was still queued, was counted after the configuration
-   cleared CNT_UNEXP_CPL but predicted before the count restarted, so the
-   counter read one above its range. Stray completions toward a side are now
-   held back until it has taken its configuration.
-3. Every register write of the test had tag 0, so two peer writes to the same
-   register had the same header. The refused outcome of a write met by a link
-   return stayed open, and a later refusal of an identical write in a reset
-   of the other side matched it, so the write appeared refused 115 cycles
-   after the link returned. Each register write now has its own tag, which
-   leaves such a match possible only for writes 256 register writes apart.
+1. A read that leaves at the far side is settled as forwarded. A read queued
+   as the far link returns has two outcomes, and a read that is forwarded and
+   then lost in a reset of the far side gets no timeout completion, which the
+   refused outcome's bookkeeping would still expect.
+2. Stray completions toward a side are held back until it has taken its
+   configuration. A stray completion sent to a side that was reset, while its
+   configuration is still queued, is otherwise counted after the
+   configuration clears CNT_UNEXP_CPL but predicted before the count
+   restarts, so the counter reads one above its range.
+3. Each register write of the test has its own tag. With tag 0 on every
+   register write, two peer writes to the same register have the same
+   header. The refused outcome of a write met by a link return stays open,
+   and a later refusal of an identical write in a reset of the other side
+   matches it, so the write appears refused 115 cycles after the link
+   returned. With a tag per write such a match is possible only for writes
+   256 register writes apart.
 
 Refusal window test
 -------------------
@@ -341,10 +345,10 @@ non-posted slot until its UR completion has left bn_npt, so the queue has room
 for every refusal whatever the timing of the crossings. The a_refuse_fits
 assertion of bn_npt checks that the queue never overflows, and the refusal
 slot assertions of bn_top_chk check in every top-level run that bn_ord holds
-exactly one slot per queued refusal. refusal_window tests the
-window in which the slots and the link state cross to the requester side.
-Side B's NP ready is held low,
-so the NP queue toward B fills and further reads wait at side A. Side A's
+exactly one slot per queued refusal. refusal_window tests the window in
+which the slots and the link state cross to the requester side. Side B's NP
+ready is held low, so the NP queue toward B fills and further reads wait at
+side A. Side A's
 completion ready is low, so no UR completion can leave toward A. B's NP ready
 then rises for 2 to 5 cycles, which lets up to 4 reads leave at B and returns
 their slots to A, and B's link goes down 0 to 11 B cycles later. A therefore
@@ -404,18 +408,17 @@ two reads must match the reference model exactly. The rounds stop side B for
 offsets 0 to 15 and then side A, 32 rounds in all. The assertions of bn_ord
 stay on, among them a_hold_bound, the simulation twin of the handshake bound.
 
-On the RTL before the handshake waited for the other clock's catch chain, the
-test failed in rounds 4 and 20, where the stopped side restarts 4 edges into
-the handshake. a_hold_bound fired 38 ns after the restart, in the crossing
-whose read half had been stopped (u_ord_ab in round 4, u_ord_ba in round 20),
-so neither half ran within 16 cycles of each clock after the release. The
-waveform was not examined, so whether the read half first ran on a READY from
-before the reset, as in the stopped-clock counterexample, is not shown. The
-traffic checks passed in every round. The test passes on the present RTL in
-the default build (``make test-top``). a_hold_bound used to carry on a stopped
-clock's count from the handshake that the stop cut short, so on the old RTL it
-also fired in other rounds. It now restarts both counts at any reset, and the
-two failing rounds above are with that change.
+The test runs in the default build of ``make test-top``. a_hold_bound
+restarts both of its counts at any reset, so a stopped clock's count from a
+handshake that the stop cut short is not carried into the next one. On RTL
+whose handshake did not wait for the other clock's catch chain, the test
+failed in rounds 4 and 20, where the stopped side restarts 4 edges into the
+handshake. a_hold_bound fired 38 ns after the restart, in the crossing whose
+read half had been stopped (u_ord_ab in round 4, u_ord_ba in round 20), so
+neither half ran within 16 cycles of each clock after the release, while the
+traffic checks passed in every round. Whether the read half first ran on a
+READY from before the reset, as in the stopped-clock counterexample, was not
+read from the waveform.
 
 bn_npt unit tests
 =================
@@ -554,17 +557,8 @@ a forwarded read started without its cleared flag fails the invariant that a
 read waiting for its tag is cleared, and a completion's first beat loaded
 without its cleared flag fails the invariant that a completion starting at the
 output has its need met. At length 1 a fault shows up this way rather than as
-a trace from reset. The proof took 153 CPU seconds on the RTL before the
-crossing halves took their reset catches from bn_top, and with the catches in
-the harness it passed in 387 s of wall clock beside other work. On the RTL
-before the non-posted slot release it took 101 CPU seconds with one piece
-of harness code serving the non-posted and the completion queue and 140 with
-a copy for each, and 152 and 159 CPU seconds in two runs before the
-handshake's peer reset synchronizers were added. It replaces a posted order proof of induction length
-6 and a bounded run of all these properties to depth 36, which took 133 and 45
-CPU seconds on the same machine. With yices in place of bitwuzla, the same
-proof gave no result within 10 minutes of wall-clock time on the same shared
-machine.
+a trace from reset. The proof runs with bitwuzla, because with yices it gave
+no result within 10 minutes of wall-clock time on a shared machine.
 
 The tags proof, the one-clock proof of bn_ord, the one-clock handshake proofs
 and the refusal proof are unbounded. With two clocks, ordering, loss and
@@ -590,7 +584,7 @@ write pointer wrapped at step 27, every header read pointer wrapped at step
 first three covers alone found both data queues full at step 48. The data
 pointer, crossing count and sequence number covers were not reached by step
 47, where that run was stopped. A two-clock step is half a clock period, so
-150 steps allow about 75 cycles, which is not yet shown to be enough.
+150 steps allow about 75 cycles, which is not shown to be enough.
 Neither deep run has been run to its end, so with two clocks nothing beyond
 the 52 steps of two_clock is checked.
 
@@ -605,8 +599,8 @@ must assert its stop request from its second edge after any reset of the
 other half, even one that began and ended between two of its edges, because
 the catch shows the reset only then. The one-clock proofs close by induction
 of length 26 without added invariants. The stopped-clock proof closes with
-PDR, with either clock free to stop for any number of steps. Before the
-handshake waited for the other clock's catch chain, it failed with PDR
+PDR, with either clock free to stop for any number of steps. On RTL whose
+handshake did not wait for the other clock's catch chain, PDR found
 counterexamples of 41, 48 and 56 steps. In the first, the read half's clock
 stops through a whole write-half reset. The read half enters RUN at its second
 edge after the clock returns, with its stop request high, stops, and in the
@@ -631,21 +625,19 @@ induction of length 40 on single_two had not finished after 13 minutes. A
 bounded run of two_clock toward depth 170 needed about 50 seconds for each
 step by step 48, so it was stopped there.
 
-Since the handshake waits for the other clock's catch chain, two_clock takes
-429 s to depth 48, its last three steps 40 to 170 s each, and single_two 66 s.
-A first version that waited for the chain even when both halves had been reset
-together failed two_clock at step 47: the start-up handshake took 17 cycles of
-each clock with the two clocks nearly equal. The present version ends that wait
-at once when the other side's reset overlapped this side's, and passes. The
-bound with two clocks and no depth limit is the task duration of
-``make formal-deep`` (PDR, the two_clock harness). One try ran 12 minutes of
-wall clock beside other work without closing and was stopped, so it has no
-result yet.
+two_clock takes 429 s to depth 48, its last three steps 40 to 170 s each, and
+single_two 66 s. The wait for the other clock's catch chain ends at once when
+the other side's reset overlapped this side's. With the wait kept in that case
+too, two_clock failed at step 47, where the start-up handshake took 17 cycles
+of each clock with the two clocks nearly equal. The bound with two clocks and
+no depth limit is the task duration of ``make formal-deep`` (PDR, the
+two_clock harness). One try ran 12 minutes of wall clock beside other work
+without closing and was stopped, so it has no result.
 
 Link-down drain bounds
 ----------------------
 
-Neither drain bound is fully proved yet. For the local containment bound of
+Neither drain bound is fully proved. For the local containment bound of
 bn_ord the invariants it rests on are proved, and the completion lane's run
 checks its share of the bound up to cycle 64 but has not decided cycle 65.
 The posted and non-posted lane's run has no verdict, and the delivery bound
@@ -696,8 +688,7 @@ turn it into an error of the run.
 
 Note that an assertion inside a clocked block is checked one solver step
 after the cycle whose values it reads, so each bound run needs a depth of
-67 to check cycle 65. At the former depth of 66 the empty lane at cycle 65
-was not checked.
+67 to check cycle 65.
 
 The last runs, on the RTL before the non-posted slot release of the
 refusal path was added, with each run started alone through
@@ -711,14 +702,14 @@ bound_pn    Stopped by hand                     4,976      About 28 CPU-minutes,
 short       Passed, counterexample as expected  509        The queues still busy at cycle 36
 =========== =================================== ========== ==========================================================
 
-Two other ways to the posted and non-posted lane were tried and are not
-kept. Bounded runs in stages, with the write half quiet by cycle 24 and the
-read half empty by cycle 50, fail in the middle stage from start states in
-which every write and read is still queued at cycle 24. No trace reaches
-such a state, but the milestones do not rule it out. A measure of the work
-left in the lane that falls in every cycle of containment was not written,
-because the publish, crossing and release steps overlap in time, and a sum
-of the work of every step exceeds the bound.
+Two other ways to the posted and non-posted lane do not work. Bounded runs
+in stages, with the write half quiet by cycle 24 and the read half empty by
+cycle 50, fail in the middle stage from start states in which every write
+and read is still queued at cycle 24. No trace reaches such a state, but the
+stages do not rule it out. A measure of the work left in the lane that falls
+in every cycle of containment is not written, because the publish, crossing
+and release steps overlap in time, and a sum of the work of every step
+exceeds the bound.
 
 The form of the bound is expected to carry over from the smallest size to
 the default size. The default size at 512 bits adds 4 posted header slots,
@@ -748,8 +739,9 @@ In the refuse run, reads are refused at any time, as with bus mastering off,
 and the harness holds a non-posted slot for each refusal until bn_npt reports
 it sent on, as bn_ord does. The run proves that every refused read is taken
 in the cycle it is offered and that the refusal queue never overflows, so
-local containment never waits on the requester side. The cover run reaches 24 counted cycles. The
-delivery bound itself is checked in simulation only, by a_delivery_bound
+local containment never waits on the requester side. The cover run reaches
+24 counted cycles. The delivery bound itself is checked in simulation only,
+by a_delivery_bound
 of bn_npt and the down_drain test, which also times bn_ord's completion
 queue and the transmit port toward the requester. The method used for
 bn_ord does not carry over, because counted cycles may be separated by any
@@ -793,14 +785,14 @@ branch and user coverage and the cover points below, so ``make coverage``
 reads the data files that ``test-top`` and ``test-npt`` leave and runs only
 what is missing or out of date. ``dv/coverage/report.sh`` merges them with
 ``verilator_coverage`` and takes the line, branch and user totals from its
-summary. It then annotates the cover points alone (``--filter-type user``)
-and reads the mark on each cover point's line of ``bn_cov.sv``. Verilator keeps a separate point for each parameter set of a module
-and for each testbench, so bn_npt, for example, is counted once under its
-unit testbench and once per top-level build. The target fails when a data file
-is missing, the summary cannot be read, the line or branch total is under 90%,
-a cover point of the table below was hit in no build, an exclusion has no
-reason, a line range no longer starts with its match text, or a file pattern
-matches nothing.
+summary. It then annotates the cover points alone (``--filter-type user``) and
+reads the mark on each cover point's line of ``bn_cov.sv``. Verilator keeps a
+separate point for each parameter set of a module and for each testbench, so
+bn_npt, for example, is counted once under its unit testbench and once per
+top-level build. The target fails when a data file is missing, the summary
+cannot be read, the line or branch total is under 90%, a cover point of the
+table below was hit in no build, an exclusion has no reason, a line range no
+longer starts with its match text, or a file pattern matches nothing.
 
 Exclusions
 ----------
@@ -894,8 +886,8 @@ every unit, which the unit layouts leave to the top.
 The posted and completion data arrays of bn_ord are ``fakeregfile_64x64``
 macros under synthesis, one per 64-bit lane. Their write pins are timed to
 the write clock and ``rdata_out`` from the read clock, and the macro's Liberty
-has no arc between the two clocks, so the array crossing is no longer a path
-in the netlist. Only the header and order arrays, which stay in flops, still
+has no arc between the two clocks, so the array crossing is not a path in
+the netlist. Only the header and order arrays, which stay in flops, still
 end a crossing at a read register.
 
 ===================== ============================ ============================
@@ -985,13 +977,11 @@ A register array that is reset in a loop can be mapped by synthesis to a
 memory whose reset is one of its write ports. Each flop then takes its reset
 only under its write enable, and the gates built from that can keep an unknown
 value through reset in a four-state simulator, although they give 0 in
-silicon. The tag ages of bn_npt_tags failed the X check this way (the next
-state of some age bits reduced to ``age & ~age`` under reset), so they are now
-a packed register of their own with reset ahead of the counter. A Yosys
-equivalence run (equiv_induct, not kept in the repository) showed the new
-bn_npt_tags equal to the old one at 4 and 8 tags. An earlier reduced netlist
-had 1,902 flops in such arrays (the other tag fields, the drain queues of
-bn_npt and queues of bn_ord), which have not been counted again. They pass
+silicon. The tag ages of bn_npt_tags are therefore a packed register of their
+own, with the reset ahead of the counter, because as an array the next state
+of some age bits reduces to ``age & ~age`` under reset and fails the X check.
+The other arrays of this kind (the other tag fields, the drain queues of
+bn_npt and queues of bn_ord, 1,902 flops in an earlier reduced netlist) pass
 the check, but a later netlist can bring the same failure back on one of them,
 so run the X check after every change that reaches synthesis.
 
