@@ -1,9 +1,8 @@
-# Ordering queue timing constraints
+# Ordering queue constraints
 
-# Write and read half clocks
-# The gated clocks come out of each side's clock gates on that side's clock, so they are
-# declared with the same period and phase and timed synchronously with it. Every clock is
-# timed at 2,220 ps, with the step to the shortest period (2,198 ps) in the setup uncertainty.
+# Create the half clocks
+# Declare each gated clock with the period and phase of its side's clock, because it leaves
+# that side's clock gate.
 set clk_period 2220
 create_clock -name wr_clk -period $clk_period [get_ports wr_clk]
 create_clock -name wr_clk_ing -period $clk_period [get_ports wr_clk_ing]
@@ -14,19 +13,19 @@ create_clock -name rd_clk_egr -period $clk_period [get_ports rd_clk_egr]
 set wr_clocks [get_clocks {wr_clk wr_clk_ing wr_clk_egr}]
 set rd_clocks [get_clocks {rd_clk rd_clk_egr}]
 
-# Clock uncertainty, as for a one-clock unit laid out alone
+# Set the clock uncertainty
 set_clock_uncertainty -setup 72 [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
-# Port budgets, as for a one-clock unit laid out alone
+# Budget the ports
 set input_max [expr {0.25 * $clk_period}]
 set input_min [expr {0.01 * $clk_period}]
 set output_max [expr {0.25 * $clk_period}]
 set output_min [expr {-0.01 * $clk_period}]
 
-# Sort the ports into the two halves
-# Interface ports are flattened into names such as ing.valid, so the interface name is the
-# prefix. A port that fits neither half, or both, stops the run.
+# Sort the ports into the halves
+# Stop on a port that fits neither half or both. Interface ports are flattened into names
+# such as ing.valid, so the interface name is the prefix.
 set half_prefixes {
   wr {wr_ ing. ing_ hdr_in. hdr_in_ cpl_npt. cpl_npt_ cpl_regs. cpl_regs_}
   rd {rd_ p_out. p_out_ np_out. np_out_ cpl_out. cpl_out_ egr. egr_ alloc. alloc_
@@ -62,9 +61,9 @@ foreach port [all_outputs] {
   dict lappend ports [bn_port_half [get_full_name $port]]_out $port
 }
 
-# Apply the budgets against each half's own clock
-# They are taken from the clock at one of the half's registers, because at the top the
-# neighbouring registers sit at the ends of the same clock tree.
+# Apply the budgets per half
+# Reference them to a register of the half, because at the top the neighbouring registers
+# sit on the same clock tree.
 foreach half {wr rd} {
   set inputs [dict get $ports ${half}_in]
   set outputs [dict get $ports ${half}_out]
@@ -81,11 +80,11 @@ foreach half {wr rd} {
   set_output_delay -clock ${half}_clk -reference_pin $reference -min $output_min $outputs
 }
 
-# Drive and load every port as for a one-clock unit laid out alone
+# Drive and load the ports
 set_load 12 [all_outputs]
 set_input_transition 50 [all_inputs]
 
-# Collect the crossing registers of one half, and stop if a name no longer matches
+# Collect the crossing registers
 proc bn_crossing_cells {patterns} {
   set cells {}
   foreach pattern $patterns {
@@ -98,35 +97,24 @@ proc bn_crossing_cells {patterns} {
   return $cells
 }
 
-# Receivers in the write half: the released and sent counts and the read half's hold state
-# and its catch of the write half's reset
+# List the write half receivers
 set crossing_wr [bn_crossing_cells {
   u_*_rel_sync.* u_sent_sync.* u_hold_wr.u_sync_peer.*
 }]
 
-# Receivers in the read half: the published counts, the busy level, the write half's hold
-# state and its catch of the read half's reset, and the read registers of the dual-clock
-# arrays
+# List the read half receivers
 set crossing_rd [bn_crossing_cells {
   u_*_pub_sync.* u_busy_sync.* u_hold_rd.u_sync_peer.*
   *_array.rdata*
 }]
 
-# Clock domain crossings
-# The halves run on the clocks of two controllers with no fixed phase. Every path between
-# them ends at the first stage of a bn_sync (a Gray-coded count or a level) or at the read
-# register of a dual-clock flop array. The other clock's catch of a half's reset enters
-# through a port named for that other half, so its input delay is taken on the clock it comes
-# from. These paths are held to 1,750 ps of data path delay, without clock latency, as at the
-# top level. That leaves 448 ps of the shortest source period (2,198 ps) for the source
-# clock's jitter, the clock latencies left out at both ends and the receiver's setup time, so
-# the bits of a Gray count reach their receivers less than one source period apart. The
-# count then changes there one bit at a time, and array data have settled before the
-# published count that releases their read has passed the receiver's two synchronizer stages.
-# The P and Cpl data arrays are fakeregfile_64x64 macros, whose write pins are timed on the
-# write half's gated clocks and whose read pins on the read half's. The macro has no timing
-# arc from its write clock to its read data, so the crossing inside it is not a timing path
-# and rests on the same rule: no word is read before the count that publishes it has crossed.
+# Hold the crossings to 1,750 ps
+# Every path between the halves ends at the first stage of a bn_sync or at the read register
+# of a flop array, and is held as at the top level. The other clock's catch of a half's reset
+# enters through a port named for the other half, so its input delay is on the clock it comes
+# from. The fakeregfile data arrays have no arc from write clock to read data, so their
+# crossing rests on the rule that no word is read before the count that publishes it has
+# crossed.
 set crossing_max 1750
 set_max_delay -ignore_clock_latency -from $rd_clocks -to $crossing_wr $crossing_max
 set_max_delay -ignore_clock_latency -from $wr_clocks -to $crossing_rd $crossing_max

@@ -1,19 +1,19 @@
-# Data array macros of bn_ord
+# bn_ord macro placement
 
-# Place the P lanes in the left two columns and the Cpl lanes in the right two
+# Set the column pitch
 # Every pin of the macro is on its left edge, so each column faces a channel of its own.
-# Upright and mirrored macros alternate up a column, which brings the clock pins of a pair
-# within 9 um of each other and keeps each macro clock net short.
 set macro_width 8.36
 set channel 14.0
 set first_x 60.0
 
-# Rows of each column
-# Upright rows start on a multiple of 0.048 um and mirrored rows 0.008 um above one, which
-# puts the M4 pins of both on the M4 routing tracks.
+# Set the rows of each column
+# Start upright rows on a multiple of 0.048 um and mirrored rows 0.008 um above one, so that
+# the M4 pins of both fall on the M4 tracks. Alternating the orientation brings the clock
+# pins of a pair within 9 um and keeps each macro clock net short.
 set row_y {36.0 68.024 100.032 132.056}
 set row_orient {R0 MX R0 MX}
 
+# Place the P lanes in the left two columns and the Cpl lanes in the right two
 foreach {array first_column} {p 0 cpl 2} {
   set lane 0
   while 1 {

@@ -1,4 +1,4 @@
-# Layout sign-off check
+# Layout report check
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
@@ -31,8 +31,8 @@ set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set logs $::env(LOG_DIR)
 
-# Read the router's own count of violations
-# The router reports a count after every pass, so the last one is the final figure.
+# Read the router's violation count
+# Take the last count, because the router reports one after every pass.
 set route_log [read_text $logs/5_2_route.log]
 set counts [regexp -all -inline {Number of violations = ([0-9]+)} $route_log]
 if {[llength $counts] == 0} {
@@ -43,7 +43,7 @@ if {[llength $counts] == 0} {
 set route_violations [lindex $counts end]
 puts "pnr_check: router log, $route_violations DRC violations after the last pass"
 
-# Count the violations left in the router's report
+# Count the DRC report's violations
 set drc_report [read_text $reports/5_route_drc.rpt]
 set report_violations [regexp -all -line {^\s*violation type:} $drc_report]
 puts "pnr_check: $reports/5_route_drc.rpt, $report_violations violations"
@@ -62,7 +62,7 @@ foreach section {"finish report_tns" "finish report_wns" "finish report_worst_sl
   }
 }
 
-# Load the final layout with its extracted parasitics
+# Load the final layout and parasitics
 need_file $results/6_final.odb
 need_file $results/6_final.sdc
 need_file $results/6_final.spef
@@ -70,7 +70,7 @@ load_design 6_final.odb 6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
-# Count signal nets with pins to join but no wire
+# Count the unrouted signal nets
 set unrouted 0
 set block [ord::get_db_block]
 foreach net [$block getNets] {
@@ -119,11 +119,10 @@ foreach corner {WC BC} {
   }
 }
 
-# Check the crossings between two clock domains
-# Every path from one domain's clocks to the other's must end under a max delay of the
-# constraints, with no hold check and no negative slack. Every max delay that the layout ran
-# with must be within the crossing limit of the present constraints, so that a layout run
-# with an older, longer limit fails.
+# Check the crossings between the clock domains
+# Every path between the domains must end under a max delay, with no hold check and no
+# negative slack. Reject a layout whose max delays exceed the crossing limit, because it ran
+# with a longer limit than the constraints give.
 set crossing_max 1750
 set wr_clocks [get_clocks -quiet {wr_clk*}]
 set rd_clocks [get_clocks -quiet {rd_clk*}]
@@ -138,9 +137,9 @@ if {[llength $wr_clocks] > 0 && [llength $rd_clocks] > 0} {
   puts "pnr_check: one clock domain, no crossing to check"
 }
 
-# Read the max delays from the constraints the layout ended with
+# Read the max delays of the final constraints
 # The written file breaks a long command over lines ending in a backslash, and the value is
-# the last word of the command.
+# its last word.
 if {[llength $crossings] > 0} {
   set sdc_text [string map [list "\\\n" " "] [read_text $results/6_final.sdc]]
   set limits {}

@@ -3,9 +3,8 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# Check the top-level constraints before the reset paths are left out
-# Every port must carry both delays, and every path between the two clocks must end at a
-# crossing register under its maximum delay. A crossing missing from the lists would
+# Check the top-level constraints
+# Run this before the reset paths are left out. A crossing missing from the lists would
 # otherwise be timed as if the two clocks were one.
 if {[llength [get_clocks -quiet {clk_a clk_b}]] == 2} {
   set problems 0
@@ -33,9 +32,9 @@ if {[llength [get_clocks -quiet {clk_a clk_b}]] == 2} {
 }
 
 # Leave out the reset tree
-# Before placement the synchronized resets are unbuffered nets with thousands of loads, so
-# only data paths are timed here. The layout flow buffers and times them.
-# A unit laid out alone takes its synchronized resets as ports (rst, wr_rst, rd_peer_rst).
+# Before placement the synchronized resets are unbuffered nets with thousands of loads, and
+# the layout flow buffers and times them. A unit laid out alone takes them as ports (rst,
+# wr_rst, rd_peer_rst).
 set reset_ports [get_ports -quiet {*rst_n *rst}]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
@@ -74,7 +73,7 @@ if {[llength [get_clocks -quiet {clk_a clk_b}]] == 2} {
  port to port paths of the units, which their own layouts leave unchecked"
 }
 
-# Report the worst setup path of each clock at the slow corner
+# Report the worst setup paths
 foreach clock [all_clocks] {
   puts "synth: worst setup paths into [get_name $clock]"
   report_checks -path_delay max -to $clock -scenes WC -format full -digits 1
@@ -82,9 +81,9 @@ foreach clock [all_clocks] {
     -endpoint_path_count 1 -format end -digits 1
 }
 
-# Count the hold misses of one corner by the kind of endpoint
+# Count the hold misses by endpoint kind
 # Output ports miss against their hold budget and macro pins against the macro's own hold
-# time. The layout flow pads both with hold buffers, but only in a unit that is laid out.
+# time. Only a layout adds the hold buffers that pad them.
 proc bn_hold_misses {corner} {
   set ends [find_timing_paths -path_delay min -scenes $corner -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]

@@ -1,15 +1,12 @@
 # Cells and flops per unit instance
 
-# Run as: yosys -c syn/units.tcl, with UNITS_DIR naming the output folder.
-# The design is mapped to generic gates without flattening, so the cell counts
-# are Yosys gates rather than ASAP7 cells. Flops are counted in bits, and
-# macros are the memory macros among the cells. If UNITS_NETLIST names the
-# flattened netlist of make synth, its ASAP7 flops and macros are also counted
-# per instance, from the instance names that the flow keeps.
 yosys -import
 
+# Take the output folder from UNITS_DIR
 set out_dir [expr {[info exists ::env(UNITS_DIR)] ? $::env(UNITS_DIR) : "build/syn/units"}]
 file mkdir $out_dir
+
+# Map each instance to its unit
 set types [dict create]
 set units {
   bn_rx u_rx_a u_rx_b bn_xlat u_xlat_a u_xlat_b bn_ord u_ord_ab u_ord_ba
@@ -44,6 +41,7 @@ close $stubs
 read_verilog -lib $out_dir/stubs.v
 
 # Read and map the design with its hierarchy
+# The cells are generic Yosys gates, not ASAP7 cells, and the flops are counted in bits.
 puts "units: reading bn_top"
 read_slang -D SYNTHESIS --keep-hierarchy --top bn_top -f rtl/bn_top.f
 hierarchy -top bn_top
@@ -78,7 +76,8 @@ set fh [open $out_dir/stat.txt]
 set lines [split [read $fh] "\n"]
 close $fh
 
-# Count the ASAP7 flops and macros of the synthesized netlist by instance prefix
+# Count the ASAP7 flops and macros by instance prefix
+# UNITS_NETLIST names the flattened netlist of make synth, whose instance names keep the unit.
 set asap7 [dict create]
 if {[info exists ::env(UNITS_NETLIST)]} {
   puts "units: reading $::env(UNITS_NETLIST)"

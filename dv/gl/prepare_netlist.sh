@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Prepare a bn_top netlist for the gate-level testbenches
-# Usage: prepare_netlist.sh NETLIST OUTPUT NAME=VALUE...
 
 set -euo pipefail
+
+# Take the netlist, the output and the NAME=VALUE parameters
 netlist=$1
 output=$2
 shift 2
@@ -12,21 +13,21 @@ fail() {
   exit 1
 }
 
+# Check the netlist
 [ -f "$netlist" ] || fail "missing $netlist"
 [ "$(grep -c '^module ' "$netlist")" = 1 ] || fail "$netlist is not one flat module"
 grep -q '^module bn_top(' "$netlist" || fail "no bn_top module in $netlist"
 
-# Give the module the parameters the testbench sets, at the values it was built with
+# Give the module the testbench parameters
 params=""
 for assignment in "$@"; do
   params="$params parameter ${assignment%%=*} = ${assignment#*=},"
 done
 params=${params%,}
 
-# Find the output net of the last stage of each reset synchronizer
-# The testbench watches the synchronized resets, and synthesis keeps no net of that name.
-# The flop has only an inverted output, so the reset is the complement of its net. The probe
-# is a plain wire, so the netlist can still be flattened.
+# Probe the last stage of each reset synchronizer
+# Synthesis keeps no net for the synchronized reset that the testbench watches, and the flop
+# has only an inverted output, so the probe is a plain wire on the complement of that net.
 probes=""
 for side in a b; do
   net=$(cell="\\u_rst_sync_$side.chain_q[2]" awk '
@@ -47,7 +48,7 @@ done
 probes="$probes  wire ab_quarantine_in_a = ab_quarantine_sync | b_rst_in_a;"$'\n'
 probes="$probes  wire ba_quarantine_in_b = ba_quarantine_sync | a_rst_in_b;"$'\n'
 
-# Write the netlist with the parameters, and the probes ahead of its last line
+# Write the netlist with its parameters and probes
 [ "$(tail -1 "$netlist")" = endmodule ] || fail "$netlist does not end with endmodule"
 echo "prepare_netlist: $netlist to $output"
 sed -e "s/^module bn_top(/module bn_top #($params) (/" -e '$d' "$netlist" > "$output"
