@@ -1115,9 +1115,9 @@ The steps share work where a check allows it:
   changes.
 - Each mutant builds only the build of its catching run and stops at its first
   failed check.
-- The formal runs that take longest start first. Each run is limited to
-  FORMAL_TIMEOUT (1,800) CPU-seconds rather than wall clock, so a loaded
-  machine slows a run but does not stop it.
+- The formal runs that take longest start first. Each run is stopped after
+  FORMAL_TIMEOUT (1,800) CPU-seconds or four times that in wall clock, so a
+  loaded machine slows a run long before it stops it.
 
 Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
