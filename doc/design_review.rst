@@ -61,11 +61,11 @@ Queues, tags, power and reset
        every offset 0 to 48, both sides)
    * - D-4
      - Waiting requests and completions that compare a snapshot of the
-       posted sequence number with a finite sent count can misorder. A read
-       that waits 675 cycles for a tag sees 83 writes pass a 4-bit count and
-       stays blocked, or a plain compare lets it pass two earlier writes. An
-       ID-based ordering entry left alone during a long burst wraps the same
-       way.
+       posted sequence number with a finite sent count can hang or pass
+       writes they must follow. A read that waits 675 cycles for a tag sees
+       83 writes pass a 4-bit count and stays blocked, or a plain compare
+       lets it pass two earlier writes. An ID-based ordering entry left
+       alone during a long burst wraps the same way.
      - Hang or ordering violation
      - Sequence numbers are log2(posted capacity) + 2 bits wide. Each waiting
        entry has a cleared flag, set by parallel compares with every
@@ -559,7 +559,7 @@ the specification, the row names its section.
      - Timing constraints without clock uncertainty, input transition or
        output load, without a port-to-port hold check and with the
        crossings held to a full period, more than the shortest source
-       period, let timing faults reach layout.
+       period, leave timing faults unseen.
      - Fault not caught
      - Uncertainty, transitions and loads are set, the synthesis report
        checks hold at both corners, the crossings are held to 1,750 ps and
