@@ -388,8 +388,8 @@ npdeep refusal_slow_b  2.222, 2.778 32       Both passed, 1,633 checks each   40
 ====================== ============ ======== ================================ ================
 
 The default rows come from ``make test-top`` and the npdeep rows from ``make
-DV_CONFIGS=npdeep test-top``, both on the present RTL. No round admitted more
-than 6 reads after the far link went down.
+DV_CONFIGS=npdeep test-top``. No round admitted more than 6 reads after the
+far link went down.
 
 Stopped handshake test
 ----------------------
