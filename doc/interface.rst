@@ -1,6 +1,6 @@
-=========================
-Bernina-NTB interface
-=========================
+=====================================
+Bernina-NTB interface specification
+=====================================
 
 Bernina-NTB is a non-transparent bridge between two PCIe Gen4 x8 endpoint
 controllers, called side A and side B. It connects to each controller at the
@@ -33,7 +33,7 @@ Parameters
 ==========
 
 All parameters in the first table are set on ``bn_top``. The sizes in the
-last table are fixed.
+second table are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -69,8 +69,8 @@ last table are fixed.
      - Posted header slots per direction
    * - P_DATA_BEATS
      - 4096 / DATA_W + 8
-     - at least 8 x MPS / DATA_W + 8
-     - Posted data beats per direction (16 at 512 bits)
+     - at least 8 x MPS / DATA_W + 8 (16 at 512 bits)
+     - Posted data beats per direction
    * - NP_DEPTH
      - 8
      - at least 8
@@ -130,8 +130,7 @@ at its default.
      - Cycles after a reset or a held reset in which the write half of a
        crossing reports no room (Reset of one side). The default covers the
        largest payload arriving at half the beat rate plus the receive and
-       translation stages. The proofs set it to 2 so that traffic starts
-       within their depth
+       translation stages
 
 Ports
 =====
@@ -397,10 +396,10 @@ down. A TLP that needs *n* credits of a type may start when::
 
 where W is the counter width, or when that type's infinite flag is set. A
 window of exactly 2^(W-1) credits (2048 data or 128 header credits) is
-therefore usable in full. A TLP
-with payload needs one header credit and ceil(payload bytes / 16) data
-credits of its class. A memory read needs one non-posted header credit and no
-data credit. Credits are consumed in the cycle the first beat is taken.
+therefore usable in full. A TLP with payload needs one header credit and
+ceil(payload bytes / 16) data credits of its class. A memory read needs one
+non-posted header credit and no data credit. Credits are consumed in the
+cycle the first beat is taken.
 Every non-posted request that the bridge sends is a memory read, so it never
 uses non-posted data credits, and ``x_cred_npd_limit`` and ``x_cred_npd_inf``
 are ignored. They are kept so that the credit ports match the controller's
@@ -479,9 +478,9 @@ is the Completer Abort completion that the bridge synthesized, with the
 requester ID and tag as issued on the link (the issuing side's function ID
 and the bridge tag). Its completer ID is 0, and its TC and attributes are the
 request's as received. Reads that time out on the same age tick are reported
-one per cycle, lowest bridge tag first. Posted TLPs dropped at egress are counted in
-CNT_PEER_DROP of the egress side and are not reported, because their header
-is no longer held there.
+one per cycle, lowest bridge tag first. Posted TLPs dropped at egress are
+counted in CNT_PEER_DROP of the egress side and are not reported, because
+their header is no longer held there.
 
 Requirements on the controller
 ------------------------------
@@ -1155,46 +1154,7 @@ free.
 Model checking
 --------------
 
-The ordering rules are checked in two Murphi models. ``make model`` runs
-both with rumur, outside CI, and fails when a clean run finds an error or
-runs past 300 seconds. It also runs the second
-model once with each of its four fixes turned off (the arrival compare that
-counts a posted TLP sent in the same cycle, the miss barrier moved by a
-missing posted TLP, clearing from the sent count, and clearing by equality),
-and fails if that run no longer finds its counterexample.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 28 30 28
-
-   * - Model
-     - Size
-     - Checks
-     - Leaves out
-   * - bn_msgs
-     - One direction of reads, 2 requester IDs and 2 host tags at x, 2
-       queue entries each way, 2 bridge tags, 2 TLPs and one header credit
-       each way on y's link, each link down once per round
-     - Unexpected completions at the tag table and at the requester,
-       byte counts, read data against earlier writes, non-RO completions
-       against posted TLPs, tag ownership, credits, and that every round
-       drains
-     - Reads in the other direction, internal operations, buffer lines
-       (a tag stands for its space), crossing timing. Quarantine is assumed
-       to end only when nothing for the tag is left on the link
-   * - bn_ord_sel
-     - Cycle by cycle, 2 posted TLPs with 3-bit sequence numbers, up to 2
-       posted TLPs held in the transmit unit, a sent count seen up to 2
-       sends late, one waiting entry, 2 requester IDs and 2 table entries
-     - Posted order, every waiting-entry rule above (plain, RO, IDO, table
-       writes at any cycle), that an uncleared entry always waits for an
-       unsent posted TLP, and that every queue can drain
-     - Two entries becoming visible in one cycle, containment and bus
-       master enable drops, internal read slots, credit arithmetic, payload
-       beats
-
-At these sizes bn_msgs finishes without error in 159,096 states and
-bn_ord_sel in 351,060 states, about two minutes on eight threads.
+Two Murphi models check these rules (Bernina-NTB test plan, Murphi models).
 
 Non-posted path
 ===============
@@ -1226,8 +1186,8 @@ is matched by its tag alone. A completion fits its tag when the tag is in
 use and not quarantined and the tag still has reserved room for the
 completion's header and for its payload lines. A successful completion must
 also carry data, and the bytes it carries must not exceed the bytes still
-expected. A successful completion carries min(Byte Count, Length x 4 - Lower Address
-bits 1:0) bytes, which are taken off the bytes expected.
+expected. A successful completion carries min(Byte Count, Length x 4 - Lower
+Address bits 1:0) bytes, which are taken off the bytes expected.
 
 A tag is freed exactly once, by the first of:
 
@@ -1284,8 +1244,9 @@ discarded however late they come, and the tag is freed by the completion that
 ends it, or is quarantined as after a timeout if none does. A tag that a
 link-down flush of y left owed a UR completion is orphaned as well. Its owed
 completion is discarded and the tag is then quarantined, so x never receives
-a completion for a read it has forgotten. Non-posted requests from x still queued toward y are
-discarded without a completion when they reach the head of their queue.
+a completion for a read it has forgotten. Non-posted requests from x still
+queued toward y are discarded without a completion when they reach the head
+of their queue.
 Reads and internal register reads of x that have already left the queue and
 wait in y's transmit unit are discarded there, so neither they nor their
 answers reach y's link or x. The tag of a discarded read is quarantined as
@@ -1427,8 +1388,7 @@ flush. Containment then ends when the link returns to L0, and whatever is
 still queued toward x is delivered. A down of fewer than 4 cycles can also
 be missed in y's domain. Y then does not treat x as down, so reads of x's
 hosts outstanding on y's link are not orphaned and their completions still
-reach x. The testbench drives downs of 1 to 4 cycles inside a completion
-toward x and checks that the traffic after the link returns is exact.
+reach x.
 
 Reset of one side
 =================
@@ -1642,8 +1602,8 @@ Requests that meet
    * - A TLP taken at y in the last cycle that the crossing toward x is
        held, and the first TLP taken at y after the handshake
      - The first is handled as toward an unavailable side (Classification,
-       row 3), and its header is ignored by the crossing. The second is queued with its own
-       header after the quiet period
+       row 3), and its header is ignored by the crossing. The second is
+       queued with its own header after the quiet period
    * - A posted TLP taken at x and an IDO request or completion of the same
        requester ID taken after it, while the posted TLP waits in y's
        transmit unit

@@ -764,18 +764,48 @@ Murphi models
 =============
 
 ``make model`` runs the two models of ``model/`` with rumur. It is not part of
-CI.
+CI, and it fails when a clean run finds an error or runs past 300 seconds.
 
-=========== ====================================================================================
-Model       Checks
-=========== ====================================================================================
-bn_msgs     Reads and writes from side A to side B through both ordering units, bn_npt and B's link
-bn_ord_sel  The egress selection pipeline cycle by cycle, with plain, IDO and RO entries
-=========== ====================================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 30 28
 
-Each fix of the selection model (ARRIVAL_BYPASS, MISS_P_BARRIER, PEND_EQUAL,
-PEND_ON_SENT) is then turned off once, and that run must find its
-counterexample.
+   * - Model
+     - Size
+     - Checks
+     - Leaves out
+   * - bn_msgs
+     - One direction of reads, 2 requester IDs and 2 host tags at x, 2
+       queue entries each way, 2 bridge tags, 2 TLPs and one header credit
+       each way on y's link, each link down once per round
+     - Unexpected completions at the tag table and at the requester,
+       byte counts, read data against earlier writes, non-RO completions
+       against posted TLPs, tag ownership, credits, and that every round
+       drains
+     - Reads in the other direction, internal operations, buffer lines
+       (a tag stands for its space), crossing timing. Quarantine is assumed
+       to end only when nothing for the tag is left on the link
+   * - bn_ord_sel
+     - Cycle by cycle, 2 posted TLPs with 3-bit sequence numbers, up to 2
+       posted TLPs held in the transmit unit, a sent count seen up to 2
+       sends late, one waiting entry, 2 requester IDs and 2 table entries
+     - Posted order, every waiting-entry rule of the
+       specification's Ordering section (plain, RO, IDO, table
+       writes at any cycle), that an uncleared entry always waits for an
+       unsent posted TLP, and that every queue can drain
+     - Two entries becoming visible in one cycle, containment and bus
+       master enable drops, internal read slots, credit arithmetic, payload
+       beats
+
+Each fix of the selection model is then turned off once (the arrival
+compare that counts a posted TLP sent in the same cycle, the miss barrier
+moved by a missing posted TLP, clearing from the sent count, and clearing by
+equality, named ARRIVAL_BYPASS, MISS_P_BARRIER, PEND_ON_SENT and PEND_EQUAL),
+and that run must find its counterexample.
+
+At these sizes bn_msgs finishes without error in 159,096 states and
+bn_ord_sel in 351,060 states, about two minutes on eight threads
+(``make model``).
 
 Coverage
 ========

@@ -8,19 +8,19 @@ controller's user clock (about 450 MHz), and the two clocks are asynchronous.
 ```
             a_clk domain                     :                b_clk domain
                                              :
- A RX --> bn_rx_a --> bn_xlat_a --> bn_ord_ab (write) ~~> (read) --> bn_tx_b --> B TX
+ A RX --> u_rx_a --> u_xlat_a --> u_ord_ab (write) ~~> (read) --> u_tx_b --> B TX
              |            |                  :              |  ^        |
              |            v                  :              v  |        v
-             |        bn_regs_a              :         bn_npt_ab |   bn_regs_b
+             |        u_regs_a               :          u_npt_ab |   u_regs_b
              |            |                  :          (tags,   |
-             v            v                  :           cbuf) <-+---- bn_rx_b <-- B RX
- A TX <-- bn_tx_a <-- bn_ord_ba (read) <~~ (write) <-- bn_npt_ab, bn_regs_b, bn_rx_b
+             v            v                  :           cbuf) <-+---- u_rx_b <-- B RX
+ A TX <-- u_tx_a <-- u_ord_ba (read) <~~ (write) <-- u_npt_ab, u_regs_b, u_rx_b
                                              :
- bn_pm_a (enables, L1 permit, wake)          :          bn_pm_b
+ u_pm_a (enables, L1 permit, wake)           :          u_pm_b
 ```
 
-The picture shows the paths that serve side A's requests. Side B's requests take the mirror
-paths. `~~>` is the only asynchronous crossing of TLP traffic.
+The picture shows the unit instances of bn_top on the paths that serve side A's requests. Side
+B's requests take the mirror paths. `~~>` is the only asynchronous crossing of TLP traffic.
 
 ## Features
 
@@ -31,8 +31,8 @@ paths. `~~>` is the only asynchronous crossing of TLP traffic.
 - Posted, non-posted and completion queues per direction across one store-and-forward crossing,
   with PCIe ordering (relaxed and ID-based ordering). A posted write never waits behind a read
   or a completion that lacks transmit credits. At the transmit port it can wait behind one that
-  is waiting for its controller ready, as long as the Transmit port section of the interface
-  specification allows.
+  waits for its ready, as long as the Bernina-NTB interface specification allows (Transmit
+  port).
 - NUM_TAGS outstanding forwarded reads per direction (default 64) with a 32 KB completion
   buffer in SRAM macros, space reserved per read, byte counting across split completions,
   a programmable completion timeout with quarantine, and synthesized completions.
@@ -41,10 +41,11 @@ paths. `~~>` is the only asynchronous crossing of TLP traffic.
 - Two clock-gated datapath groups per side, L1 permit and wake tied to the link state,
   link-down containment and a reset of one clock domain alone.
 
-The ports, registers and rules are specified in [doc/interface.rst](doc/interface.rst). The
-units are described in [doc/architecture.rst](doc/architecture.rst), the test plan in
-[doc/verification.rst](doc/verification.rst) and the design review in
-[doc/design_review.rst](doc/design_review.rst). Software sees the registers through
+The ports, registers and rules are specified in the
+[Bernina-NTB interface specification](doc/interface.rst). The units are described in
+[Bernina-NTB architecture](doc/architecture.rst), the tests in the
+[Bernina-NTB test plan](doc/verification.rst) and the review cases in the
+[Design review](doc/design_review.rst). Software sees the registers through
 [sw/bn_ntb_regs.h](sw/bn_ntb_regs.h).
 
 ## Repository
@@ -71,7 +72,8 @@ formal, so that the proofs keep both cores busy while the test builds wait on ea
 Each lane stops at its own first failure, and a surviving mutant fails CI. `.ci/run` prints the
 wall and CPU time of every step and lane, and every top-level build, simulation, formal run and
 mutant row prints its own. `CI_MUTANTS=mutants-npt .ci/run` runs only the bn_npt rows of the
-table. A formal run is limited in CPU time (1,800 s), not in wall clock. The tools are
+table. A formal run is stopped after 1,800 CPU-seconds (FORMAL_TIMEOUT) or four times that in wall
+clock. The tools are
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (Debian), Icarus
 Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 
@@ -93,7 +95,8 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | `make units` | Cells, flops and macros per unit instance, after `make synth` (outside CI) |
 | `make pnr` | The layout flow at both corners and the check of its reports (outside CI). `TOP_PARAMS` sets a reduced size, `SYN_DESIGN` lays out one unit alone |
 | `make gl-xcheck`, `make gl-test`, `make gl-rtl`, `make gl-compare` | The synthesized netlist of the reduced top leaving reset from X in Icarus, the posted, reads and tx_stall tests under transmit backpressure on it in Verilator, the same tests on the RTL at its sizes, and a cycle comparison of the two runs' transmit ports (outside CI) |
-| `make DV_CONFIGS=min test-top` | The link-down and flush tests at the smallest queue depths (outside CI) |
+| `make DV_CONFIGS=min test-top` | The sweep, link-down, flush and refusal_window tests at the smallest queue depths (outside CI) |
+| `make DV_CONFIGS=npdeep test-top` | refusal_window and refusal_window_ba at NP_DEPTH 32, at three clock settings (outside CI) |
 
 ## Measured results
 
@@ -110,8 +113,8 @@ present RTL unless the row says otherwise. The targets are the requirements' fig
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
 | Top-level tests, six builds (the macro and narrow builds among them), with 14 random seeds | all pass | 128 passed, 0 failed | `make test` (test-top) |
-| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 67 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
-| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8. NP_DEPTH 32 passed on earlier RTL and was not run again | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
+| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
+| Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.4% of lines (1,475 of 1,546), 93.3% of branches (2,887 of 3,094), 25 of 25 cover points hit | `make coverage` |
@@ -192,8 +195,7 @@ Each line gives the open item and its reason. The block is not a release, becaus
 not passed on every unit and the top-level netlist misses hold before placement.
 
 - Layout: bn_tx, bn_npt and bn_ord have not been laid out on the present RTL and constraints.
-  Their RTL changed with the cancel of held requests, the transmit port rules and the tag age
-  restart. A layout of bn_tx takes about two hours and 15 GB and was not started, and the
+  A layout of bn_tx takes about two hours and 15 GB and was not started, and the
   bn_npt run was stopped in detailed routing.
   bn_ord's detailed route grew past 17.6 GB at full size on earlier RTL, more than a layout can
   take on this machine, and a smaller bn_ord cannot be laid out alone because its interface
@@ -228,8 +230,6 @@ not passed on every unit and the top-level netlist misses hold before placement.
   order, loss and duplication are bounded at 52 steps. The bn_ord proofs use 2 non-posted and 2
   completion header slots, below the parameter table's minimum. The proofs of bn_ord and
   bn_npt_drain leave the transmit unit's cancel and take reports to the tag table undriven.
-- Formal time limit: a formal run is stopped at 1,800 CPU-seconds (FORMAL_TIMEOUT) or at four
-  times that in wall clock.
 - CI time: `.ci/run` used 3,632 CPU-seconds on eight cores, so it needs at least 30.3 minutes
   on two cores of its own, over the half hour. It has not been run to its end on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
@@ -242,7 +242,7 @@ not passed on every unit and the top-level netlist misses hold before placement.
 - Refusal slots: bn_ord counts the non-posted slots that refusals hold, and bn_npt_drain counts
   its queued refusals. The two counts agree because both units see the same requester-down
   signal in the same clock. bn_top_chk compares them in simulation only.
-- Some new assertions (a_held_wake, and those of bn_tx_hold_chk other than the take report)
+- Some assertions (a_held_wake, and those of bn_tx_hold_chk other than the take report)
   have not been shown to fire on a faulty design.
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
 - Flops: the full-size netlist holds 63,114 flops, with the ordering data arrays in register
