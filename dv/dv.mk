@@ -79,6 +79,12 @@ DV_RUNS_plain := $(DV_RUNS_SWEEP) timeout_reset:33:cpl_timeout_reset
 DV_RUNS_min := $(DV_RUNS_SWEEP) down_drain:56:down_drain down:44:split_down+down_owed \
   link:20:link_down flush:54:cpl_flush+np_discard+cpl_flush_short refusal:64:refusal_window
 
+# Cycle rules of requests that meet, both directions, with the clocks 0.5% apart in the small build
+DV_RUNS_MEET := meet:81:meet_cpl_down+meet_timeout_down+meet_timeout_bme+meet_timeout_discard
+DV_RUNS_default += $(DV_RUNS_MEET)
+DV_RUNS_small += $(DV_RUNS_MEET)
+DV_ARGS_small_meet = $(DV_SKEW_AB)
+
 # The narrow build runs at DATA_W 128, where a write of the largest payload has 32 beats
 DV_CONFIGS += narrow
 DV_PARAMS_narrow := -GDATA_W=128 $(DV_FAST_TIMEOUT)

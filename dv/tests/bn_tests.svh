@@ -118,6 +118,10 @@ class bn_tests #(
       "l1_hyst_raise": test_l1_hyst_raise();
       "l1_peer_unclocked": test_l1_peer_unclocked();
       "reset_held_writes": test_reset_held_writes();
+      "meet_cpl_down": test_meet_cpl_down();
+      "meet_timeout_down": test_meet_timeout_down();
+      "meet_timeout_bme": test_meet_timeout_bme();
+      "meet_timeout_discard": test_meet_timeout_discard();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -132,5 +136,6 @@ class bn_tests #(
   `include "bn_tests_refusal.svh"
   `include "bn_tests_egress.svh"
   `include "bn_tests_port.svh"
+  `include "bn_tests_meet.svh"
   `include "bn_random.svh"
 endclass
