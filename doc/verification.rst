@@ -136,6 +136,10 @@ ep_read               Reads received with EP set leave with EP clear, a poisoned
 l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
 l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
 reset_held_writes     Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
+meet_cpl_down         The first or second half of a read's completion taken at the far side's receive port in each cycle from t - 4 to t + 1 of that side's link-down flush, both ways (see below)
+meet_timeout_down     A read held at the transmit port or on the link, the link down from 2 cycles before its timeout cycle to 1 cycle after it, both ways
+meet_timeout_bme      A held read whose side's bus master enable falls 40 cycles before its timeout cycle to 1 cycle after it, one completion and the report only with the Completer Abort, both ways
+meet_timeout_discard  A held read whose requester's link goes down 40 cycles before its timeout cycle to that cycle, no completion and the report only when the timeout wins, both ways
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
 
@@ -386,6 +390,50 @@ npdeep refusal_slow_b  2.222, 2.778 32       Both passed, 1,633 checks each   40
 The default rows come from ``make test-top`` and the npdeep rows from ``make
 DV_CONFIGS=npdeep test-top``, both on the present RTL. No round admitted more
 than 6 reads after the far link went down.
+
+Requests that meet tests
+------------------------
+
+The meet tests drive the cycle rules of the specification's table Requests
+that meet at exact offsets. Each counts the cycles of the side y whose link,
+tags or bus master enable are under test and samples y's ports at each edge,
+as the bridge does. A change that the controller model makes just after an
+edge is sampled two edges later, so a test places the link down, the first
+beat of a completion or the take of a read in the cycle it names, and then
+checks the cycle in which each was seen.
+
+The timeout cycle of a tag is found at the ports. CPL_TIMEOUT of y is set to
+64, and a read is held at y's NP channel with its ready low until its tag
+times out. The last cycle in which its first beat is presented is its timeout
+cycle, because a first beat can still be taken in the cycle in which the age
+reaches 8 ticks, and every tag times out in the same phase of the tick. Later
+reads are sent so that they reach the port half a tick away from that phase,
+and a read that goes on the link is taken half a tick away from it. Its
+timeout cycle is then the eighth cycle of that phase after its first
+presentation, or after its take. The held reads whose link goes down one cycle
+after the timeout confirm the predicted cycle.
+
+Every round checks the completions that reach the requester against the
+reference model, whole header and data, the error reports at y and y's
+CNT_TIMEOUT and CNT_UNEXP_CPL. Where the table allows either outcome, exactly
+one completion (none for the discard) is required, with ERR_CPL_TIMEOUT and a
+count of 1 only when it is the Completer Abort. The enable rounds also require
+the refusal to win for every fall earlier than one that it wins for. The four
+tests run in both directions, in the default build and, with the clocks 0.5%
+apart, in the small build.
+
+In the last run every offset had the outcome of the table in both builds. A
+completion taken in cycle t - 2 or earlier was handled, and one taken in t - 1
+or later was dropped. The refusal won when the enable was first seen clear 2
+or more cycles before the timeout cycle, and the timeout won from 1 cycle
+before. The requester-down discard won when the requester's link went down 4
+or more cycles before the timeout cycle, and the timeout won from 2 cycles
+before. In a scratch copy of the tests that was not kept, each expected
+threshold was moved by one cycle (a completion handled only up to t - 3, the
+Completer Abort only for a link down after the timeout cycle, and the timeout
+required when the enable falls 2 cycles before it), and
+meet_cpl_down, meet_timeout_down and meet_timeout_bme then failed in exactly
+the rounds at the moved offset, both ways.
 
 Stopped handshake test
 ----------------------

@@ -213,9 +213,6 @@ not passed on every unit and the top-level netlist misses hold before placement.
   they wait for the ready, with the held-reset handshake open for as long as they wait (over
   900 cycles in reset_held_writes), so new writes of x are dropped meanwhile. reset_held_writes
   accepts both outcomes and checks that nothing is reordered.
-- The cycle rules of the specification for a timeout meeting a cancel or a link-down flush, and
-  for a completion taken in the cycles around the flush, were written from the RTL and have no
-  directed test.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
 - bn_rx counts a header as ingress activity for four cycles after it leaves decode, the depth
