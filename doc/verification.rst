@@ -136,7 +136,7 @@ ep_read               Reads received with EP set leave with EP clear, a poisoned
 l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
 l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
 reset_held_writes     Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
-meet_cpl_down         The first or second half of a read's completion taken at the far side's receive port in each cycle from t - 4 to t + 1 of that side's link-down flush, both ways (see below)
+meet_cpl_down         The first or second half of a read's completion, or the whole of it in two beats 7 cycles apart, taken at the far side's receive port in each cycle from t - 4 to t + 1 of that side's link-down flush, both ways (see below)
 meet_timeout_down     A read held at the transmit port or on the link, the link down from 2 cycles before its timeout cycle to 1 cycle after it, both ways
 meet_timeout_bme      A held read whose side's bus master enable falls 40 cycles before its timeout cycle to 1 cycle after it, one completion and the report only with the Completer Abort, both ways
 meet_timeout_discard  A held read whose requester's link goes down 40 cycles before its timeout cycle to that cycle, no completion and the report only when the timeout wins, both ways
@@ -411,7 +411,10 @@ reads are sent so that they reach the port half a tick away from that phase,
 and a read that goes on the link is taken half a tick away from it. Its
 timeout cycle is then the eighth cycle of that phase after its first
 presentation, or after its take. The held reads whose link goes down one cycle
-after the timeout confirm the predicted cycle.
+after the timeout confirm the predicted cycle. A read held back by the NP
+header credits instead did not time out within 8 ticks and 400 more cycles and
+was refused at the link down, as a read that waits before its grant is, so the
+timeout rules are driven with reads held by the NP ready.
 
 Every round checks the completions that reach the requester against the
 reference model, whole header and data, the error reports at y and y's

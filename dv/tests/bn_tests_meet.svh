@@ -47,6 +47,7 @@
     meet_cpl_armed = 1'b0;
     meet_cpl_at = -1;
     meet_read_armed = 1'b0;
+    meet_read_hdr = '0;
     meet_read_first = -1;
     meet_read_last = -1;
     meet_read_taken = -1;
@@ -320,22 +321,25 @@
   endtask
 
   // A completion taken at side y's receive port at each offset from t - 4 to t + 1, where t
-  // is the first cycle in which y's link shows down, one that ends its read and one that
-  // leaves bytes expected
+  // is the first cycle in which y's link shows down: the second half of a read, its first
+  // half, and the whole read in one completion whose second beat comes 7 cycles after its first
+  localparam int MEET_SECOND_HALF = 0;
+  localparam int MEET_FIRST_HALF = 1;
+  localparam int MEET_WHOLE = 2;
+
   task test_meet_cpl_down();
     setup();
     meet_round = 0;
     for (int x = 0; x < 2; x++) begin
       meet_begin(x, 256, 1'b0);
-      for (int d = -4; d <= 1; d++) begin
-        cpl_down_round(x, d, 1'b1);
-        cpl_down_round(x, d, 1'b0);
-      end
+      for (int d = -4; d <= 1; d++)
+        for (int kind = MEET_SECOND_HALF; kind <= MEET_WHOLE; kind++) cpl_down_round(x, d, kind);
       meet_end(x);
     end
   endtask
 
-  task cpl_down_round(int x, int d, bit ends);
+  task cpl_down_round(int x, int d, int kind);
+    string what[3] = '{"second half", "first half", "two-beat whole completion"};
     int y;
     bn_tlp request;
     bn_tlp original;
@@ -353,9 +357,9 @@
     y = 1 - x;
     handled = d <= -2;
     meet_round_start(x);
-    say($sformatf("round %0d: the %s half of a read from side %s taken at side %s's receive port in cycle t %s %0d",
-                  meet_round, ends ? string'("second") : "first", meet_name(x), meet_name(y),
-                  d < 0 ? "-" : "+", d < 0 ? -d : d));
+    say($sformatf("round %0d: the %s of a read from side %s taken at side %s's receive port in cycle t %s %0d",
+                  meet_round, what[kind], meet_name(x), meet_name(y), d < 0 ? "-" : "+",
+                  d < 0 ? -d : d));
 
     // Send a 128-byte read and hold it at side y's completer
     void'(env.read(x, BAR2 + off(32'h2_0000 + 256 * meet_round), 128, BAR_2));
@@ -372,33 +376,44 @@
     request = env.held_reads[y].pop_front();
     tag = int'(hdr_req_tag(request.hdr));
     original = env.model.read_by_tag[y][tag];
+    if (kind == MEET_WHOLE) env.completer_split[y] = 128;
     env.completion_parts(y, request, parts);
-    env.check(parts.size() == 2, "read is answered in two 64-byte completions");
+    env.completer_split[y] = 64;
+    env.check(parts.size() == (kind == MEET_WHOLE ? 1 : 2), $sformatf(
+              "read is answered in %0d completions", parts.size()));
 
     // Answer the first half at once when the second one meets the flush
-    if (ends) begin
+    if (kind == MEET_SECOND_HALF) begin
       void'(env.send(y, parts[0]));
       settle(x, 2000);
+      cpl = parts[1];
+    end else begin
+      cpl = parts[0];
     end
-    cpl = parts[ends];
-    owed_bytes = ends ? 64 : 128;
-    first_byte = original.addr() [6:0] + (ends ? 7'h40 : 7'h00);
+    owed_bytes = kind == MEET_SECOND_HALF ? 64 : 128;
+    first_byte = original.addr() [6:0] + (kind == MEET_SECOND_HALF ? 7'h40 : 7'h00);
 
     // Predict the outcome that the table gives for the offset
     if (handled) begin
       env.sb.add(env.model.predict_cpl(y, cpl));
-      if (!ends) void'(meet_expect_owed(x, original, CPL_UR, 64, first_byte + 7'h40, 1'b0));
-      expected = ends ? "SC/128 SC/64" : "SC/128 UR/64";
+      if (kind == MEET_FIRST_HALF)
+        void'(meet_expect_owed(x, original, CPL_UR, 64, first_byte + 7'h40, 1'b0));
+      expected = kind == MEET_SECOND_HALF ? "SC/128 SC/64" :
+                 kind == MEET_FIRST_HALF ? "SC/128 UR/64" : "SC/128";
     end else begin
       void'(meet_expect_unexp(y, cpl));
       void'(meet_expect_owed(x, original, CPL_UR, owed_bytes, first_byte, 1'b0));
-      expected = ends ? "SC/128 UR/64" : "UR/128";
+      expected = kind == MEET_SECOND_HALF ? "SC/128 UR/64" : "UR/128";
     end
     env.model.read_by_tag[y].delete(tag);
 
     // Present the completion and take the link down, each two edges before it is sampled
     meet_cpl_hdr = cpl.hdr;
     meet_cpl_armed = 1'b1;
+    if (kind == MEET_WHOLE) begin
+      env.ctrl[y].rx_beat_gap_min = 6;
+      env.ctrl[y].rx_beat_gap_max = 6;
+    end
     link_slot = meet_cycle + 6;
     cpl_slot = link_slot + d;
     while (meet_cycle <= link_slot || meet_cycle <= cpl_slot) begin
@@ -413,6 +428,8 @@
 
     // Bring the link back and check what reached side x
     meet_until(link_slot + MEET_DOWN_CYCLES);
+    env.ctrl[y].rx_beat_gap_min = 0;
+    env.ctrl[y].rx_beat_gap_max = 0;
     meet_link(y, LINK_L0);
     settle(x, 3000);
     meet_cpls_of(x, original, got);
@@ -425,14 +442,15 @@
     meet_round_end(x);
   endtask
 
-  // A timeout and a link-down flush of side y on one tag, with the read held at y's port or
-  // on the link, and the link down from 2 cycles before the timeout to 1 cycle after it
+  // A timeout and a link-down flush of side y on one tag, with the read on the link or held at
+  // y's port by its NP ready, and the link down from 2 cycles before the timeout to 1 cycle
+  // after it
   task test_meet_timeout_down();
     setup();
     meet_round = 0;
     for (int x = 0; x < 2; x++) begin
       meet_begin(x, MEET_TICK, 1'b1);
-      for (int held = 1; held >= 0; held--)
+      for (int held = 0; held < 2; held++)
         for (int d = -2; d <= 1; d++) timeout_down_round(x, held, d);
       meet_end(x);
     end
@@ -459,18 +477,16 @@
     pred = meet_held_read(x, tlp);
     if (held) begin
       meet_send_aimed(x, tlp);
-    end else begin
-      env.sb.add(pred);
-      env.ctrl[x].send(tlp);
-    end
-    meet_await_read(3000);
-    if (held) begin
+      meet_await_read(3000);
       env.check(meet_offset(meet_read_first) >= meet_tick / 4
                 && meet_offset(meet_read_first) <= 3 * meet_tick / 4, $sformatf(
                 "read presented %0d cycles after a timeout cycle, away from the tick",
                 meet_offset(meet_read_first)));
       timeout_at = meet_next_timeout(meet_read_first) + 7 * meet_tick;
     end else begin
+      env.sb.add(pred);
+      env.ctrl[x].send(tlp);
+      meet_await_read(3000);
       take_at = meet_next_timeout(meet_read_first) + meet_tick / 2;
       meet_until(take_at - 2, "ready raise");
       env.ctrl[y].tx_ready_pct[1] = 100;
