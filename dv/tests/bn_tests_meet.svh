@@ -83,7 +83,8 @@
     end
   endtask
 
-  // Step to 0.1 ns after side y's next edge, where a change is sampled two edges later
+  // Step to 0.1 ns after side y's next edge. A change handed to a controller model there is
+  // driven at the following edge and sampled at the one after.
   task meet_step();
     @(posedge env.ctrl[meet_side].vif.clk);
     #0.1;
@@ -251,15 +252,15 @@
   endtask
 
   // Wait for the watched read's first presentation at side y
-  task meet_await_read(int unsigned max_cycles);
+  task meet_await_read(int unsigned max_cycles, output bit presented);
     int unsigned waited;
     waited = 0;
     while (meet_read_first < 0 && waited < max_cycles) begin
       meet_step();
       waited++;
     end
-    env.check(meet_read_first >= 0, $sformatf("read presented at side %s's NP channel",
-                                              meet_name(meet_side)));
+    presented = meet_read_first >= 0;
+    env.check(presented, $sformatf("read presented at side %s's NP channel", meet_name(meet_side)));
   endtask
 
   function bn_pred meet_held_read(int x, output bn_tlp tlp);
@@ -282,6 +283,7 @@
   // Hold a read at side y's port until its tag times out, which gives the timeout phase
   task meet_calibrate(int x);
     int y;
+    bit presented;
     bn_tlp tlp;
     int unsigned sent;
     int unsigned waited;
@@ -294,7 +296,11 @@
     void'(meet_held_read(x, tlp));
     sent = meet_cycle;
     env.ctrl[x].send(tlp);
-    meet_await_read(3000);
+    meet_await_read(3000, presented);
+    if (!presented) begin
+      meet_round_end(x);
+      return;
+    end
     meet_latency = meet_read_first - sent;
     void'(meet_expect_owed(x, tlp, CPL_CA, 64, tlp.addr() [6:0], 1'b0));
     void'(meet_expect_report(y, tlp, meet_read_hdr, 64, tlp.addr() [6:0], 1'b0));
@@ -458,6 +464,7 @@
 
   task timeout_down_round(int x, bit held, int d);
     int y;
+    bit presented;
     bn_tlp tlp;
     bn_pred pred;
     int unsigned timeout_at;
@@ -477,16 +484,22 @@
     pred = meet_held_read(x, tlp);
     if (held) begin
       meet_send_aimed(x, tlp);
-      meet_await_read(3000);
+    end else begin
+      env.sb.add(pred);
+      env.ctrl[x].send(tlp);
+    end
+    meet_await_read(3000, presented);
+    if (!presented) begin
+      meet_round_end(x);
+      return;
+    end
+    if (held) begin
       env.check(meet_offset(meet_read_first) >= meet_tick / 4
                 && meet_offset(meet_read_first) <= 3 * meet_tick / 4, $sformatf(
                 "read presented %0d cycles after a timeout cycle, away from the tick",
                 meet_offset(meet_read_first)));
       timeout_at = meet_next_timeout(meet_read_first) + 7 * meet_tick;
     end else begin
-      env.sb.add(pred);
-      env.ctrl[x].send(tlp);
-      meet_await_read(3000);
       take_at = meet_next_timeout(meet_read_first) + meet_tick / 2;
       meet_until(take_at - 2, "ready raise");
       env.ctrl[y].tx_ready_pct[1] = 100;
@@ -573,6 +586,7 @@
 
   task bme_meet_round(int x, int lead, output bit refused);
     int y;
+    bit presented;
     bn_tlp tlp;
     int unsigned timeout_at;
     int unsigned bme_at;
@@ -591,7 +605,11 @@
     env.ctrl[y].tx_ready_pct[1] = 0;
     void'(meet_held_read(x, tlp));
     meet_send_aimed(x, tlp);
-    meet_await_read(3000);
+    meet_await_read(3000, presented);
+    if (!presented) begin
+      meet_round_end(x);
+      return;
+    end
     env.check(meet_offset(meet_read_first) >= meet_tick / 4
               && meet_offset(meet_read_first) <= 3 * meet_tick / 4, $sformatf(
               "read presented %0d cycles after a timeout cycle, away from the tick",
@@ -660,6 +678,7 @@
 
   task discard_meet_round(int x, int lead);
     int y;
+    bit presented;
     bn_tlp tlp;
     int unsigned timeout_at;
     int unsigned down_at;
@@ -676,7 +695,11 @@
     env.ctrl[y].tx_ready_pct[1] = 0;
     void'(meet_held_read(x, tlp));
     meet_send_aimed(x, tlp);
-    meet_await_read(3000);
+    meet_await_read(3000, presented);
+    if (!presented) begin
+      meet_round_end(x);
+      return;
+    end
     env.check(meet_offset(meet_read_first) >= meet_tick / 4
               && meet_offset(meet_read_first) <= 3 * meet_tick / 4, $sformatf(
               "read presented %0d cycles after a timeout cycle, away from the tick",
