@@ -431,7 +431,9 @@ or later was dropped. The refusal won when the enable was first seen clear 2
 or more cycles before the timeout cycle, and the timeout won from 1 cycle
 before. The requester-down discard won when the requester's link went down 4
 or more cycles before the timeout cycle, and the timeout won from 2 cycles
-before. In a scratch copy of the tests that was not kept, each expected
+before. Runs with either clock 25% slower than the other, outside CI, also
+passed, and with A's clock slower the timeout won from 4 cycles before. In a
+scratch copy of the tests that was not kept, each expected
 threshold was moved by one cycle (a completion handled only up to t - 3, the
 Completer Abort only for a link down after the timeout cycle, and the timeout
 required when the enable falls 2 cycles before it), and
