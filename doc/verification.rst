@@ -432,11 +432,11 @@ or more cycles before the timeout cycle, and the timeout won from 1 cycle
 before. The requester-down discard won when the requester's link went down 4
 or more cycles before the timeout cycle, and the timeout won from 2 cycles
 before. Runs with either clock 25% slower than the other, outside CI, also
-passed, and with A's clock slower the timeout won from 4 cycles before. In a
-scratch copy of the tests that was not kept, each expected
-threshold was moved by one cycle (a completion handled only up to t - 3, the
-Completer Abort only for a link down after the timeout cycle, and the timeout
-required when the enable falls 2 cycles before it), and
+passed, and with A's clock slower the timeout won over the discard of A's
+reads from 4 cycles before. In a scratch copy of the tests that was not kept,
+each expected threshold was moved by one cycle (a completion handled only up
+to t - 3, the Completer Abort only for a link down after the timeout cycle,
+and the timeout required when the enable falls 2 cycles before it), and
 meet_cpl_down, meet_timeout_down and meet_timeout_bme then failed in exactly
 the rounds at the moved offset, both ways.
 
