@@ -624,7 +624,8 @@ specification only.
        pair of events needs a rank.
      - Ambiguity
      - Requests that meet names the outcome of each pair.
-     - Not yet covered by a directed test
+     - make test-top: meet_timeout_down, meet_timeout_bme,
+       meet_timeout_discard
    * - V-5
      - The cycle at which the write half is held, and the outcome of a
        complete TLP whose header is still in the receive stages then, must
@@ -676,4 +677,4 @@ specification only.
      - Ambiguity
      - The flush starts in the cycle after the port first shows down, and
        the outcome is given for each offset (Requests that meet).
-     - Not yet covered by a directed test
+     - make test-top: meet_cpl_down
