@@ -128,8 +128,11 @@ refusal_window_ba     The same with the sides swapped, reads from B and A's link
 hold_late_header      A write admitted before a reset of the other side, its last beat after the hold and quiet period, then a second write, both ways, with resets of 1 and 48 to 80 cycles (also in the narrow build at DATA_W 128)
 timeout_at_port       Reads whose tags time out while they wait at the transmit port for its ready, then more reads, never two outstanding with one tag (default and small builds)
 egress_bme_held       Writes and reads held in the transmit unit by credits or by its ready when the bus master enable falls, credits returned 50 to 2,000 cycles later
+egress_bme_short      One round of egress_bme_held for writes and one for reads, with one request of four leaving before the enable falls and the credits back 50 cycles after it
 egress_requester_down A read and a peer register read held toward B when A's link goes down for 1,000 cycles, neither they nor their answers reach B's link or A (small build)
+requester_down_ready  Two reads of A wait at B's port for its NP ready when A's link goes down, and the ready returns while A is still down, so neither read leaves B
 cpl_held_l1           A completion held at the requester side's port by its ready, while the link goes to L1, for a peer scratchpad read and a forwarded read
+cpl_withdrawn_l1      A completion at A's port is withdrawn for a write from B and then waits off the port for its ready, with the permit low, and wake rises once the link goes to L1
 tx_ready_pulse        Each transmit channel's ready high one cycle in every 2 to 5, whatever valid, eight TLPs each
 ur_cpl_types          UR completions of MRdLk, configuration, IO and AtomicOp requests, their type and Byte Count
 ep_read               Reads received with EP set leave with EP clear, a poisoned write keeps it

@@ -132,6 +132,11 @@ DV_ARGS_random10 := +RANDOM_CYCLES=60000
 DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
+# Short runs of the transmit unit's held-request rules for the mutant rows: the bus master
+# enable, a requester that goes down, and a completion held off the port as the link goes to L1
+DV_RUNS_default += egress_bme_short:81:egress_bme_short requester_down_ready:82:requester_down_ready \
+  cpl_withdrawn_l1:83:cpl_withdrawn_l1
+
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,
 # and RANDOM_ARGS adds plusargs (the clock periods), with RANDOM_NAME naming the runs apart.

@@ -110,8 +110,11 @@ class bn_tests #(
       "hold_late_header": test_hold_late_header();
       "timeout_at_port": test_timeout_at_port();
       "egress_bme_held": test_egress_bme_held();
+      "egress_bme_short": test_egress_bme_short();
       "egress_requester_down": test_egress_requester_down();
+      "requester_down_ready": test_requester_down_ready();
       "cpl_held_l1": test_cpl_held_l1();
+      "cpl_withdrawn_l1": test_cpl_withdrawn_l1();
       "tx_ready_pulse": test_tx_ready_pulse();
       "ur_cpl_types": test_ur_cpl_types();
       "ep_read": test_ep_read();

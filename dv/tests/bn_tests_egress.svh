@@ -525,6 +525,15 @@
     env.sb.optional_err[0].delete();
   endtask
 
+  // One round each of writes and reads, with one request of four leaving before the enable falls
+  task test_egress_bme_short();
+    setup();
+    env.sb.optional_err[0][ERR_UR] = 1'b1;
+    bme_round(1'b0, 1'b0, 1, 50);
+    bme_round(1'b1, 1'b0, 1, 50);
+    env.sb.optional_err[0].delete();
+  endtask
+
   // Requests wait for side B's header credits, or for its transmit ready when by_ready is set
   task bme_round(bit reads, bit by_ready, int unsigned above, int unsigned delay);
     bn_tlp tlp;
@@ -675,6 +684,51 @@
     void'(env.read(0, BAR2 + off(32'h3000), 64, BAR_2));
     void'(env.reg_read(0, REG_PEER_SPAD + 13'd4));
     void'(env.read(0, BAR2 + off(32'h3100), 16, BAR_2));
+    env.drain(6000);
+    env.check(env.sb.pending() == 0, "reads after side A came back completed");
+    close_round();
+  endtask
+
+  // Reads of side A wait for side B's NP ready when A's link goes down, and the ready returns
+  // while A is still down
+  task test_requester_down_ready();
+    bn_tlp tlp;
+    bn_pred pred;
+    int unsigned np_before;
+    setup();
+
+    // Hold two reads at side B's port
+    say("side B NP ready held low, two reads from side A");
+    env.ctrl[1].tx_ready_pct[1] = 0;
+    np_before = env.ctrl[1].tx_first[CLS_NP];
+    for (int k = 0; k < 2; k++) begin
+      tlp = make_read(0, BAR2 + off(32'h4000 + 64 * k), 16, BAR_2);
+      pred = env.predict(0, tlp);
+      env.check(pred.route == ROUTE_FWD, "read toward side B is forwarded at ingress");
+      env.ctrl[0].send(tlp);
+    end
+    cycles(300, 1);
+    env.check(env.ctrl[1].tx_first[CLS_NP] == np_before, "both reads wait at side B's port");
+
+    // Take side A down, then give side B its ready back
+    say("side A link down, side B NP ready high 100 cycles later, side A back after 1000 more");
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    cycles(100, 1);
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    cycles(1000, 1);
+    env.check(env.ctrl[1].tx_first[CLS_NP] == np_before, $sformatf(
+              "no read of side A left side B while A was down (%0d did)",
+              env.ctrl[1].tx_first[CLS_NP] - np_before));
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(100, 0);
+    close_round();
+
+    // Check that reads work again
+    say("reads from side A after it comes back");
+    void'(env.read(0, BAR2 + off(32'h4100), 16, BAR_2));
+    void'(env.read(0, BAR2 + off(32'h4200), 64, BAR_2));
     env.drain(6000);
     env.check(env.sb.pending() == 0, "reads after side A came back completed");
     close_round();

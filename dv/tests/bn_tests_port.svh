@@ -98,6 +98,72 @@
     env.check(env.sb.pending() == 0, "every completion held in L1 matched the model");
   endtask
 
+  // A completion at side A's port is withdrawn for a write and then waits for its ready alone,
+  // no longer on show, while the link goes to L1
+  task test_cpl_withdrawn_l1();
+    int unsigned sent;
+    int unsigned writes;
+    int unsigned high;
+    int unsigned shown;
+    int unsigned waited;
+    setup();
+    env.reg_write(0, REG_L1_HYST, 32'd255);
+    env.drain();
+
+    // Hold the completion of a read at side A's port
+    say("side A completion ready held low, 4-dword read through BAR2 from side A");
+    env.ctrl[0].tx_ready_pct[2] = 0;
+    cycles(4, 0);
+    sent = env.ctrl[0].tx_first[CLS_CPL];
+    void'(env.read(0, BAR2 + off(32'h3000), 16, BAR_2));
+    cycles(300, 0);
+    env.check(env.ctrl[0].tx_first[CLS_CPL] == sent && env.sb.exp_cpl[0].size() == 1,
+              "completion still inside the bridge 300 cycles after the read");
+
+    // Send a write toward side A, which takes the port from the completion
+    say("one write from side B toward side A");
+    writes = env.ctrl[0].tx_first[CLS_P];
+    void'(env.write(1, BAR2 + off(32'h3400), 16, BAR_2));
+    await_first(0, CLS_P, writes, 1, 2000, waited);
+    env.check(env.ctrl[0].tx_first[CLS_P] == writes + 1, "write left side A ahead of the completion");
+    high = 0;
+    shown = 0;
+    for (int n = 0; n < 60; n++) begin
+      cycles(1, 0);
+      if (env.ctrl[0].vif.l1_permit) high++;
+      if (env.ctrl[0].vif.tx_cpl_valid) shown++;
+    end
+    env.check(shown == 0 && env.ctrl[0].tx_first[CLS_CPL] == sent, $sformatf(
+              "withdrawn completion waits off side A's port (on show in %0d of 60 cycles)", shown));
+    env.check(high == 0, $sformatf(
+              "side A L1 permit low while the withdrawn completion waits (high in %0d of 60 cycles)",
+              high));
+
+    // Put the link in L1 and give the ready back
+    say("side A link goes to L1 and its completion ready returns");
+    env.ctrl[0].tx_ready_pct[2] = 100;
+    env.ctrl[0].link_timer = 0;
+    env.ctrl[0].set_link(LINK_L1);
+    waited = 0;
+    while (!env.ctrl[0].vif.wake && waited < 500) begin
+      cycles(1, 0);
+      waited++;
+    end
+    env.check(env.ctrl[0].vif.wake && waited <= 16, $sformatf(
+              "side A wake rises within 16 cycles in L1 with the withdrawn completion held (%0s after %0d cycles)",
+              env.ctrl[0].vif.wake ? "rose" : "still low", waited));
+
+    // Return to L0 by hand when wake stayed low, so that the completion still drains
+    if (!env.ctrl[0].vif.wake) env.ctrl[0].set_link(LINK_L0);
+    await_first(0, CLS_CPL, sent, 1, 2000, waited);
+    env.check(env.ctrl[0].tx_first[CLS_CPL] == sent + 1 && env.ctrl[0].link == LINK_L0,
+              "completion left side A once the link returned to L0");
+    env.drain(4000);
+    env.check(env.sb.pending() == 0, "the write and the completion matched the model");
+    env.reg_write(0, REG_L1_HYST, 32'd32);
+    env.drain();
+  endtask
+
   // One channel of side B pulsed one cycle in every period, with eight TLPs on it
   task pulse_round(int c, int unsigned period, int unsigned offset);
     string names[3] = '{"posted", "non-posted", "completion"};
