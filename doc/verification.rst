@@ -1003,7 +1003,8 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines. They are deliberate test bugs. ``dv/mutants/run.sh``
+them on control lines, and five written for single assertions (see below).
+They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
 test at a time, and stops at the first failed check, assertion or testbench
@@ -1084,8 +1085,11 @@ apart fails the target.
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
-make mutants        All 27 rows, in ``.ci/run`` on the    The unmutated runs passed. 25 killed, 0 survived, m20 and
-                    present RTL                           m21 waived
+make mutants        The 27 rows before m35, in            The unmutated runs passed. 25 killed, 0 survived, m20 and
+                    ``.ci/run`` on the present RTL        m21 waived
+dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
+                    present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
+                                                          to the first failure, which the printed figure leaves out
 make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
 =================== ===================================== ==========================================================
 
@@ -1099,6 +1103,41 @@ state in every top-level run. The completion forward flag of ``bn_rx`` (m03) is
 read only with the landed valid, and the first beat that lands after reset
 writes it in the same cycle as it raises that valid, so its reset value can
 never be seen and the flag joined the unreset first-beat fields.
+
+Rows m35 to m39 were written to break the rule that one assertion of the
+transmit unit guards, so that the assertion is shown to fire on a faulty
+design. Each names a short run of the default build, and egress_bme_short,
+requester_down_ready and cpl_withdrawn_l1 were added for them, because the
+other tests reach the faulty state late (egress_bme_held) or never. In every
+row the assertion fires in the first cycle in which the fault shows, and no
+other check fails earlier.
+
+===== ================= ============================================== ==================== ================================================================
+Row   Line              Fault                                          Run                  First failure
+===== ================= ============================================== ==================== ================================================================
+m35   bn_top.sv 860     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
+m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
+m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
+m39   bn_tx_hold.sv 184 A read's kill mark is not set once it is held  requester_down_ready a_np_requester_up, with a scoreboard error in the same cycle
+===== ================= ============================================== ==================== ================================================================
+
+a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up
+have thus been shown to fire. The take report of ``bn_tx_hold_chk``
+(a_np_sent and a_np_sent_tag) has no row.
+
+Note that cpl_held_l1 does not catch m35 with a_held_wake. A completion on
+show at the port still requests the egress clock in the first cycle of L1,
+because the arbiter sees the link state one cycle late, and that request
+raises wake. a_held_no_permit fires instead, once the idle count has run out
+in L1. Only a TLP held off the port, as in cpl_withdrawn_l1, relies on the
+held-at-port bit for its wake.
+
+A row that removes the last use of a signal from an expression changes the
+members of the generated model header, so every C++ file is compiled again
+and the row takes about 130 CPU-seconds instead of about 25. Every row of
+m35 to m39 leaves each signal with a use, and each builds in 15 to 27
+CPU-seconds, 8 to 15 of them in verilation.
 
 CI runs the whole table through ``make ci-mutants`` (CI_MUTANTS in
 ``dv/mutants/mutants.mk``), so a surviving row fails CI. ``CI_MUTANTS=mutants-npt``

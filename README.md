@@ -117,7 +117,8 @@ present RTL unless the row says otherwise. The targets are the requirements' fig
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.4% of lines (1,475 of 1,546), 93.3% of branches (2,887 of 3,094), 25 of 25 cover points hit | `make coverage` |
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 23 passed, none failing. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, all 27 rows | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
+| Mutants, the 27 rows before m35 | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
+| Mutants m35 to m39, written for five assertions of the transmit unit | each killed by its assertion | 5 killed, by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up. At most 29 CPU-seconds a row, simulation included. The whole table has not been run with them | `dv/mutants/run.sh <row>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different, on bn_npt_tags before the age restart, not run again | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 549 s on eight otherwise idle cores, 3,632 CPU-seconds: simulation lane 2,707 (lint and test 1,567, mutants 1,139), proof lane 924 (formal 909). So at least 30.3 minutes on two cores, over the target. Not run on two cores | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 390,627 cells, 63,114 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +504.2 ps at the slow corner and +824.1 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
@@ -242,8 +243,6 @@ not passed on every unit and the top-level netlist misses hold before placement.
 - Refusal slots: bn_ord counts the non-posted slots that refusals hold, and bn_npt_drain counts
   its queued refusals. The two counts agree because both units see the same requester-down
   signal in the same clock. bn_top_chk compares them in simulation only.
-- Some new assertions (a_held_wake, and those of bn_tx_hold_chk other than the take report)
-  have not been shown to fire on a faulty design.
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
 - Flops: the full-size netlist holds 63,114 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
