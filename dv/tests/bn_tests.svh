@@ -118,6 +118,9 @@ class bn_tests #(
       "l1_hyst_raise": test_l1_hyst_raise();
       "l1_peer_unclocked": test_l1_peer_unclocked();
       "reset_held_writes": test_reset_held_writes();
+      "review_tx_back_to_back": test_review_tx_back_to_back();
+      "review_credit_window": test_review_credit_window();
+      "review_cpl_malformed": test_review_cpl_malformed();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -132,5 +135,6 @@ class bn_tests #(
   `include "bn_tests_refusal.svh"
   `include "bn_tests_egress.svh"
   `include "bn_tests_port.svh"
+  `include "bn_tests_review.svh"
   `include "bn_random.svh"
 endclass

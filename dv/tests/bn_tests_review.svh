@@ -1,0 +1,203 @@
+// Top-level tests: transmit port timing cases
+// Included in the body of class bn_tests.
+
+  // Transmit port beats of one channel, in cycles of that side counted from the start of a watch
+  int unsigned take_sop_cycle[$];
+  int unsigned take_eop_cycle[$];
+
+  // Log the first and last beats taken on channel c of side s until count TLPs have ended
+  task watch_takes(int s, int c, int unsigned count, int unsigned max_cycles);
+    logic [2:0] valids;
+    logic [2:0] readies;
+    int unsigned cycle;
+    take_sop_cycle.delete();
+    take_eop_cycle.delete();
+    cycle = 0;
+    while (take_eop_cycle.size() < count && cycle < max_cycles) begin
+      @(posedge env.ctrl[s].vif.clk);
+      cycle++;
+      valids = {env.ctrl[s].vif.tx_cpl_valid, env.ctrl[s].vif.tx_np_valid, env.ctrl[s].vif.tx_p_valid};
+      readies = {env.ctrl[s].vif.tx_cpl_ready, env.ctrl[s].vif.tx_np_ready, env.ctrl[s].vif.tx_p_ready};
+      if (env.ctrl[s].vif.rst || !(valids[c] && readies[c])) continue;
+      if (env.ctrl[s].vif.tx_sop) take_sop_cycle.push_back(cycle);
+      if (env.ctrl[s].vif.tx_eop) take_eop_cycle.push_back(cycle);
+    end
+  endtask
+
+  // Queue posted writes from side A at side B's transmit port with its posted ready low
+  task queue_writes_at_b(int unsigned count, int unsigned size, logic [31:0] base);
+    int unsigned taken_before;
+    int unsigned waited;
+    env.ctrl[1].tx_ready_pct[0] = 0;
+    taken_before = env.ctrl[0].rx_first[CLS_P];
+    for (int unsigned k = 0; k < count; k++) begin
+      void'(env.write(0, BAR2 + off(base + 64 * k * ((size + 63) / 64)), size, BAR_2));
+    end
+
+    // Wait until side A has taken them all, then let them reach side B's port
+    waited = 0;
+    while (env.ctrl[0].rx_first[CLS_P] - taken_before < count && waited < 2000) begin
+      cycles(1, 0);
+      waited++;
+    end
+    env.check(env.ctrl[0].rx_first[CLS_P] - taken_before == count, $sformatf(
+              "side A took the %0d writes of %0d bytes", count, size));
+    cycles(300, 1);
+  endtask
+
+  // One-dword writes queued at side B leave on consecutive cycles once its posted ready stays
+  // high (Transmit port: single-beat TLPs can leave every cycle)
+  task test_review_tx_back_to_back();
+    int unsigned worst;
+    setup(1'b0);
+    say("six one-dword writes from side A wait at side B's transmit port, posted ready low");
+    queue_writes_at_b(6, 4, 32'h2000);
+
+    // Open the port and log when each write leaves
+    say("side B's posted ready goes high and stays high");
+    env.ctrl[1].tx_ready_pct[0] = 100;
+    watch_takes(1, 0, 6, 400);
+    env.check(take_sop_cycle.size() == 6, $sformatf(
+              "all six writes left side B (%0d)", take_sop_cycle.size()));
+
+    // Compare each start with the end of the write before it
+    worst = 0;
+    for (int k = 1; k < take_sop_cycle.size(); k++) begin
+      say($sformatf("write %0d starts %0d cycles after write %0d ended", k,
+                    take_sop_cycle[k] - take_eop_cycle[k-1], k - 1));
+      if (take_sop_cycle[k] - take_eop_cycle[k-1] > worst)
+        worst = take_sop_cycle[k] - take_eop_cycle[k-1];
+    end
+    env.check(worst == 1, $sformatf(
+              "each one-dword write starts in the cycle after the one before it ends (worst %0d)",
+              worst));
+    env.drain();
+    env.check(env.sb.pending() == 0, "the writes matched the model");
+  endtask
+
+  // Two 128-byte writes at side B with posted data credits for exactly both. The second may
+  // start as soon as the first ends (Transmit credits), as it does with ample credits.
+  task credit_window_round(bit tight, output int unsigned gap);
+    string what;
+    what = tight ? "16 posted data credits, exactly the two writes" : "ample posted data credits";
+    say($sformatf("two 128-byte writes from side A at side B's transmit port, %s", what));
+    if (tight) hold_credits(1, 1, 16);
+    queue_writes_at_b(2, 128, tight ? 32'h6000 : 32'h5000);
+
+    // Open the port and measure the start of the second write against the end of the first
+    env.ctrl[1].tx_ready_pct[0] = 100;
+    watch_takes(1, 0, 2, 400);
+    env.check(take_eop_cycle.size() == 2, $sformatf(
+              "both writes left side B with %s (%0d)", what, take_eop_cycle.size()));
+    gap = take_sop_cycle.size() == 2 ? take_sop_cycle[1] - take_eop_cycle[0] : 0;
+    say($sformatf("second write starts %0d cycles after the first ended, %s", gap, what));
+    if (tight) return_credits(1, 1);
+    env.drain();
+  endtask
+
+  task test_review_credit_window();
+    int unsigned ample_gap;
+    int unsigned tight_gap;
+    setup(1'b0);
+    credit_window_round(1'b0, ample_gap);
+    env.check(ample_gap == 1, $sformatf(
+              "with ample credits the second write starts in the cycle after the first ends (%0d)",
+              ample_gap));
+    credit_window_round(1'b1, tight_gap);
+    env.check(tight_gap == 1, $sformatf(
+              "with credits for exactly both writes the second starts in the cycle after the first ends (%0d)",
+              tight_gap));
+    env.check(env.sb.pending() == 0, "the writes matched the model");
+  endtask
+
+  // Completions at side A's transmit port whose payload differs from their Length
+  int unsigned bad_length_cpls;
+  bit length_watch_on;
+
+  task watch_cpl_lengths(int s);
+    int unsigned dwords;
+    bit open;
+    logic [HDR_W-1:0] hdr;
+    bad_length_cpls = 0;
+    open = 1'b0;
+    dwords = 0;
+    hdr = '0;
+    while (length_watch_on) begin
+      @(posedge env.ctrl[s].vif.clk);
+      if (env.ctrl[s].vif.rst || !(env.ctrl[s].vif.tx_cpl_valid && env.ctrl[s].vif.tx_cpl_ready))
+        continue;
+      if (env.ctrl[s].vif.tx_sop) begin
+        open = 1'b1;
+        dwords = 0;
+        hdr = env.ctrl[s].vif.tx_hdr;
+      end
+      dwords += int'(env.ctrl[s].vif.tx_dw_count);
+      if (open && env.ctrl[s].vif.tx_eop) begin
+        open = 1'b0;
+        if (hdr_has_data(hdr) && dwords != int'(hdr_len_dw(hdr))) begin
+          bad_length_cpls++;
+          say($sformatf("completion with Length %0d and %0d payload dwords left side %s",
+                        hdr_len_dw(hdr), dwords, s == 0 ? "A" : "B"));
+        end
+      end
+    end
+  endtask
+
+  // A completion whose payload is shorter than its Length is malformed and dropped at side B
+  // (Classification, row 1). The read stays outstanding, so the proper completion that follows
+  // must reach side A as usual.
+  task test_review_cpl_malformed();
+    bn_tlp request;
+    bn_tlp parts[$];
+    bn_tlp truncated;
+    bn_pred pred;
+    int unsigned waited;
+    setup();
+
+    // Hold the read at side B's completer, answered as one completion
+    say("side A reads 128 bytes through BAR2, side B's completer holds the read");
+    env.completer_on[1] = 1'b0;
+    env.completer_split[1] = 4096;
+    void'(env.read(0, BAR2 + off(32'h7000), 128, BAR_2));
+    waited = 0;
+    while (env.held_reads[1].size() == 0 && waited < 4000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.held_reads[1].size() == 1, "the read left side B and is held by its completer");
+    if (env.held_reads[1].size() == 0) return;
+    request = env.held_reads[1].pop_front();
+    env.completion_parts(1, request, parts);
+    env.check(parts.size() == 1 && hdr_len_dw(parts[0].hdr) == 32,
+              "the read is answered by one completion of 32 dwords");
+
+    // Send the completion with half its payload, then the proper one
+    length_watch_on = 1'b1;
+    fork
+      watch_cpl_lengths(0);
+    join_none
+    truncated = parts[0].copy();
+    truncated.payload = truncated.payload[0:63];
+    say($sformatf("side B receives %s with 16 payload dwords", truncated.describe()));
+    pred = new();
+    pred.ingress = 1;
+    pred.route = ROUTE_DROP;
+    pred.err_valid = 1'b1;
+    pred.err_kind = ERR_MALFORMED;
+    pred.request = truncated;
+    env.sb.add(pred);
+    env.ctrl[1].send(truncated);
+    cycles(200, 1);
+    say("side B receives the proper completion");
+    void'(env.send(1, parts[0]));
+    env.drain(4000);
+    length_watch_on = 1'b0;
+    cycles(2, 0);
+
+    env.check(bad_length_cpls == 0, $sformatf(
+              "no completion whose payload differs from its Length left side A (%0d did)",
+              bad_length_cpls));
+    env.check(env.sb.pending() == 0, "the proper completion reached side A and the malformed one was reported");
+    env.completer_split[1] = 64;
+    env.completer_on[1] = 1'b1;
+  endtask
