@@ -121,6 +121,7 @@ class bn_tests #(
       "review_tx_back_to_back": test_review_tx_back_to_back();
       "review_credit_window": test_review_credit_window();
       "review_cpl_malformed": test_review_cpl_malformed();
+      "review_flush_offsets": test_review_flush_offsets();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

@@ -201,3 +201,143 @@
     env.completer_split[1] = 64;
     env.completer_on[1] = 1'b1;
   endtask
+
+  // Events of one round of the flush offset test, in side B's cycles and at side A's port
+  int unsigned flush_cycle;
+  int unsigned flush_take;
+  int unsigned flush_down;
+  int unsigned flush_unexpected;
+  int unsigned flush_sc;
+  int unsigned flush_ur;
+  int unsigned flush_other;
+  bit flush_watch_on;
+
+  task watch_flush_b();
+    flush_cycle = 0;
+    flush_take = 0;
+    flush_down = 0;
+    flush_unexpected = 0;
+    while (flush_watch_on) begin
+      @(posedge env.ctrl[1].vif.clk);
+      flush_cycle++;
+      if (flush_take == 0 && env.ctrl[1].vif.rx_cpl_valid && env.ctrl[1].vif.rx_cpl_ready &&
+          env.ctrl[1].vif.rx_sop)
+        flush_take = flush_cycle;
+      if (flush_down == 0 && env.ctrl[1].vif.link_state == 2'(LINK_DOWN)) flush_down = flush_cycle;
+      if (env.ctrl[1].vif.err_valid && env.ctrl[1].vif.err_ready &&
+          env.ctrl[1].vif.err_type == 3'(ERR_UNEXP_CPL))
+        flush_unexpected++;
+    end
+  endtask
+
+  task watch_flush_a(logic [15:0] req_id, logic [9:0] tag);
+    flush_sc = 0;
+    flush_ur = 0;
+    flush_other = 0;
+    while (flush_watch_on) begin
+      @(posedge env.ctrl[0].vif.clk);
+      if (!(env.ctrl[0].vif.tx_cpl_valid && env.ctrl[0].vif.tx_cpl_ready && env.ctrl[0].vif.tx_sop))
+        continue;
+      if (cpl_req_id(env.ctrl[0].vif.tx_hdr) != req_id || cpl_tag(env.ctrl[0].vif.tx_hdr) != tag)
+        continue;
+      case (cpl_status(env.ctrl[0].vif.tx_hdr))
+        CPL_SC: flush_sc++;
+        CPL_UR: flush_ur++;
+        default: flush_other++;
+      endcase
+    end
+  endtask
+
+  // One 64-byte read from side A held at side B's completer. Its completion is sent to side B,
+  // and side B's link goes down lead cycles later, a few cycles before or after the completion
+  // is taken. The outcome follows the cycle of the take against the first cycle the link shows
+  // down (Requests that meet).
+  task flush_offset_round(int round, int unsigned lead, ref bit covered[int]);
+    bn_pred pred;
+    bn_tlp request;
+    bn_tlp parts[$];
+    int unsigned waited;
+    int offset;
+    bit handled;
+
+    // Issue the read and take it from the completer
+    pred = env.read(0, BAR2 + off(32'h9000 + 64 * round), 64, BAR_2);
+    waited = 0;
+    while (env.held_reads[1].size() == 0 && waited < 4000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    if (env.held_reads[1].size() == 0) begin
+      env.check(1'b0, $sformatf("round %0d: the read reached side B's completer", round));
+      return;
+    end
+    request = env.held_reads[1].pop_front();
+    env.model.read_by_tag[1].delete(int'(hdr_req_tag(request.hdr)));
+    env.completion_parts(1, request, parts);
+
+    // Send the completion and take the link down around its first beat
+    env.sb.lossy = '{1, 1};
+    flush_watch_on = 1'b1;
+    fork
+      watch_flush_b();
+      watch_flush_a(hdr_req_id(pred.request.hdr), hdr_req_tag(pred.request.hdr));
+    join_none
+    cycles(2, 1);
+    env.ctrl[1].send(parts[0]);
+    cycles(lead, 1);
+    env.model.side[1].link = LINK_DOWN;
+    env.ctrl[1].set_link(LINK_DOWN);
+    cycles(200, 1);
+    env.model.side[1].link = LINK_L0;
+    env.ctrl[1].set_link(LINK_L0);
+    cycles(600, 1);
+    flush_watch_on = 1'b0;
+    cycles(2, 1);
+    cycles(2, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    // Compare the outcome with the rule for the offset reached
+    if (flush_take == 0 || flush_down == 0) begin
+      env.check(1'b0, $sformatf("round %0d: the completion was taken and the link went down", round));
+      return;
+    end
+    offset = int'(flush_take) - int'(flush_down);
+    covered[offset] = 1'b1;
+    handled = offset <= -2;
+    say($sformatf(
+        "round %0d: completion taken in cycle t%0s%0d, side A got %0d SC and %0d UR completions, side B reported %0d unexpected",
+        round, offset < 0 ? "" : "+", offset, flush_sc, flush_ur, flush_unexpected));
+    if (handled)
+      env.check(flush_sc == 1 && flush_ur == 0 && flush_other == 0 && flush_unexpected == 0,
+                $sformatf("completion taken in cycle t%0d is handled before the flush", offset));
+    else
+      env.check(flush_sc == 0 && flush_ur == 1 && flush_other == 0 && flush_unexpected == 1,
+                $sformatf("completion taken in cycle t%0s%0d is dropped as unexpected and the flush answers the read",
+                          offset < 0 ? "" : "+", offset));
+  endtask
+
+  task test_review_flush_offsets();
+    bit covered[int];
+    int unsigned leads[10] = '{0, 1, 2, 3, 3, 4, 4, 5, 6, 8};
+    setup();
+    say("side B's completer holds every read, its completions are sent by hand");
+    env.completer_on[1] = 1'b0;
+    env.completer_split[1] = 4096;
+    foreach (leads[i]) flush_offset_round(i, leads[i], covered);
+    env.check(covered.exists(-1) && covered.exists(-2) && covered.exists(-3), $sformatf(
+              "the rounds reached the offsets t-1, t-2 and t-3 (%0d offsets reached)",
+              covered.size()));
+    env.completer_split[1] = 64;
+    env.completer_on[1] = 1'b1;
+
+    // Check that reads after the rounds are exact
+    say("reads and writes after the rounds");
+    for (int k = 0; k < 8; k++) begin
+      void'(env.read(0, BAR2 + off(32'hc000 + 128 * k), 128, BAR_2));
+      void'(env.write(0, BAR2 + off(32'hd000 + 128 * k), 128, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "traffic after the rounds is exact");
+  endtask
