@@ -122,6 +122,7 @@ class bn_tests #(
       "review_credit_window": test_review_credit_window();
       "review_cpl_malformed": test_review_cpl_malformed();
       "review_flush_offsets": test_review_flush_offsets();
+      "review_orphan_late": test_review_orphan_late();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

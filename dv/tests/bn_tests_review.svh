@@ -341,3 +341,89 @@
     env.drain();
     env.check(env.sb.pending() == 0, "traffic after the rounds is exact");
   endtask
+
+  // Error reports taken at side s, counted by type while the watch is on
+  int unsigned err_seen[8];
+  bit err_watch_on;
+
+  task watch_errors(int s);
+    foreach (err_seen[i]) err_seen[i] = 0;
+    while (err_watch_on) begin
+      @(posedge env.ctrl[s].vif.clk);
+      if (!env.ctrl[s].vif.rst && env.ctrl[s].vif.err_valid && env.ctrl[s].vif.err_ready)
+        err_seen[int'(env.ctrl[s].vif.err_type)]++;
+    end
+  endtask
+
+  // A read of side A's hosts is outstanding on side B's link when side A's link goes down, so
+  // its tag is orphaned. The tag times out as usual, and the completer's answer comes after
+  // that, while the tag is quarantined. That completion is discarded without an error
+  // (Orphaned reads).
+  task test_review_orphan_late();
+    bn_tlp request;
+    bn_tlp parts[$];
+    int unsigned bridge_tag;
+    int unsigned waited;
+    setup();
+
+    // Shorten side B's completion timeout to 64 cycles a tick
+    env.reg_write(1, REG_CPL_TIMEOUT, 64);
+    env.drain();
+    env.completer_on[1] = 1'b0;
+    env.completer_split[1] = 4096;
+    env.sb.optional_err[1][ERR_CPL_TIMEOUT] = 1'b1;
+    err_watch_on = 1'b1;
+    fork
+      watch_errors(1);
+    join_none
+
+    // Hold a read at side B's completer
+    say("side A reads 64 bytes through BAR2, side B's completer holds the read");
+    void'(env.read(0, BAR2 + off(32'h3000), 64, BAR_2));
+    waited = 0;
+    while (env.held_reads[1].size() == 0 && waited < 4000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.held_reads[1].size() == 1, "the read left side B and is held by its completer");
+    if (env.held_reads[1].size() == 0) return;
+    request = env.held_reads[1].pop_front();
+    bridge_tag = int'(hdr_req_tag(request.hdr));
+    env.model.read_by_tag[1].delete(bridge_tag);
+    env.completion_parts(1, request, parts);
+
+    // Take side A's link down, which orphans the tag, and wait for its timeout
+    say($sformatf("side A link down, bridge tag %0d orphaned, waiting for its timeout", bridge_tag));
+    env.model.side[0].link = LINK_DOWN;
+    env.ctrl[0].set_link(LINK_DOWN);
+    env.model.orphaned[1][bridge_tag] = 1'b1;
+    waited = 0;
+    while (err_seen[ERR_CPL_TIMEOUT] == 0 && waited < 3000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(err_seen[ERR_CPL_TIMEOUT] == 1, $sformatf(
+              "side B reported the timeout of the orphaned tag (%0d cycles after the link went down)",
+              waited));
+
+    // Bring side A back and send the completer's late answer inside the quarantine
+    say("side A link returns, side B's completer answers the read late");
+    env.model.side[0].link = LINK_L0;
+    env.ctrl[0].set_link(LINK_L0);
+    cycles(40, 1);
+    void'(env.send(1, parts[0]));
+    env.drain(3000);
+    err_watch_on = 1'b0;
+    cycles(2, 1);
+
+    env.check(err_seen[ERR_UNEXP_CPL] == 0, $sformatf(
+              "the late completion of the orphaned tag raised no error (%0d ERR_UNEXP_CPL at side B)",
+              err_seen[ERR_UNEXP_CPL]));
+    env.check(env.sb.pending() == 0, "nothing reached side A for the orphaned read");
+    env.model.orphaned[1].delete(bridge_tag);
+    env.sb.optional_err[1].delete(ERR_CPL_TIMEOUT);
+    env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
+    env.drain();
+    env.completer_split[1] = 64;
+    env.completer_on[1] = 1'b1;
+  endtask
