@@ -1,4 +1,4 @@
-// Top-level tests: transmit port timing cases
+// Top-level tests: design review cases at the transmit port and on the completion path
 // Included in the body of class bn_tests.
 
   // Transmit port beats of one channel, in cycles of that side counted from the start of a watch
@@ -46,7 +46,7 @@
   endtask
 
   // One-dword writes queued at side B leave on consecutive cycles once its posted ready stays
-  // high (Transmit port: single-beat TLPs can leave every cycle)
+  // high, because a single-beat TLP can follow the one before it in the next cycle
   task test_review_tx_back_to_back();
     int unsigned worst;
     setup(1'b0);
@@ -76,7 +76,7 @@
   endtask
 
   // Two 128-byte writes at side B with posted data credits for exactly both. The second may
-  // start as soon as the first ends (Transmit credits), as it does with ample credits.
+  // start as soon as the first ends, as it does with ample credits.
   task credit_window_round(bit tight, output int unsigned gap);
     string what;
     what = tight ? "16 posted data credits, exactly the two writes" : "ample posted data credits";
@@ -143,9 +143,9 @@
     end
   endtask
 
-  // A completion whose payload is shorter than its Length is malformed and dropped at side B
-  // (Classification, row 1). The read stays outstanding, so the proper completion that follows
-  // must reach side A as usual.
+  // A completion whose payload is shorter than its Length is malformed and dropped at side B.
+  // The read stays outstanding, so the proper completion that follows must reach side A as
+  // usual.
   task test_review_cpl_malformed();
     bn_tlp request;
     bn_tlp parts[$];
@@ -250,8 +250,8 @@
 
   // One 64-byte read from side A held at side B's completer. Its completion is sent to side B,
   // and side B's link goes down lead cycles later, a few cycles before or after the completion
-  // is taken. The outcome follows the cycle of the take against the first cycle the link shows
-  // down (Requests that meet).
+  // is taken. The outcome follows the cycle of the take against the first cycle t in which the
+  // link shows down: up to t-2 the completion is handled, from t-1 on the flush answers the read.
   task flush_offset_round(int round, int unsigned lead, ref bit covered[int]);
     bn_pred pred;
     bn_tlp request;
@@ -357,8 +357,8 @@
 
   // A read of side A's hosts is outstanding on side B's link when side A's link goes down, so
   // its tag is orphaned. The tag times out as usual, and the completer's answer comes after
-  // that, while the tag is quarantined. That completion is discarded without an error
-  // (Orphaned reads).
+  // that, while the tag is quarantined. That completion is discarded without an error, as every
+  // completion of an orphaned tag is.
   task test_review_orphan_late();
     bn_tlp request;
     bn_tlp parts[$];
