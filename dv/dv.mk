@@ -135,7 +135,7 @@ DV_ARGS_random12 := +RANDOM_CYCLES=60000
 # Design review cases at the transmit port and on the completion path
 DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_credit_window \
   review_malformed:83:review_cpl_malformed review_flush:84:review_flush_offsets \
-  review_orphan:85:review_orphan_late
+  review_orphan:85:review_orphan_late review_timeout:86:review_timeout_flush
 
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,

@@ -123,6 +123,7 @@ class bn_tests #(
       "review_cpl_malformed": test_review_cpl_malformed();
       "review_flush_offsets": test_review_flush_offsets();
       "review_orphan_late": test_review_orphan_late();
+      "review_timeout_flush": test_review_timeout_flush();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

@@ -427,3 +427,84 @@
     env.completer_split[1] = 64;
     env.completer_on[1] = 1'b1;
   endtask
+
+  // A read from side A waits at side B's transmit port with the NP ready low until its tag
+  // times out or side B's link goes down, whichever comes first. Either way the read gets
+  // exactly one completion: the Completer Abort with ERR_CPL_TIMEOUT at side B when the
+  // timeout came first, or the UR completion of the flush without a report.
+  task timeout_flush_round(int round, int unsigned delay, ref int unsigned aborts,
+                           ref int unsigned refusals);
+    bn_pred pred;
+    int unsigned taken_before;
+    int unsigned waited;
+    env.ctrl[1].tx_ready_pct[1] = 0;
+    env.sb.lossy = '{1, 1};
+    taken_before = env.ctrl[0].rx_first[CLS_NP];
+    pred = env.read(0, BAR2 + off(32'he000 + 64 * round), 64, BAR_2);
+    flush_watch_on = 1'b1;
+    err_watch_on = 1'b1;
+    fork
+      watch_flush_a(hdr_req_id(pred.request.hdr), hdr_req_tag(pred.request.hdr));
+      watch_errors(1);
+    join_none
+
+    // Take side B's link down a set time after side A took the read
+    waited = 0;
+    while (env.ctrl[0].rx_first[CLS_NP] == taken_before && waited < 1000) begin
+      cycles(1, 0);
+      waited++;
+    end
+    cycles(delay, 1);
+    env.model.side[1].link = LINK_DOWN;
+    env.ctrl[1].set_link(LINK_DOWN);
+    cycles(200, 1);
+    env.model.side[1].link = LINK_L0;
+    env.ctrl[1].set_link(LINK_L0);
+    env.ctrl[1].tx_ready_pct[1] = 100;
+    cycles(300, 1);
+    flush_watch_on = 1'b0;
+    err_watch_on = 1'b0;
+    cycles(2, 1);
+    cycles(2, 0);
+    env.sb.flush(0);
+    env.sb.flush(1);
+    env.sb.lossy = '{0, 0};
+
+    // Check that the read got one completion and that the report agrees with it
+    say($sformatf(
+        "round %0d: link down %0d cycles after the read was taken, side A got %0d CA, %0d UR and %0d SC, side B reported %0d timeouts",
+        round, delay, flush_other, flush_ur, flush_sc, err_seen[ERR_CPL_TIMEOUT]));
+    if (flush_other == 1) aborts++;
+    if (flush_ur == 1) refusals++;
+    env.check(flush_sc == 0 && flush_other + flush_ur == 1 &&
+              err_seen[ERR_CPL_TIMEOUT] == flush_other && err_seen[ERR_UNEXP_CPL] == 0,
+              $sformatf("round %0d: the held read got exactly one completion and a report only with the Completer Abort",
+                        round));
+  endtask
+
+  task test_review_timeout_flush();
+    int unsigned aborts;
+    int unsigned refusals;
+    setup();
+    say("side B's completion timeout at 64 cycles a tick, its NP ready low in every round");
+    env.reg_write(1, REG_CPL_TIMEOUT, 64);
+    env.drain();
+    aborts = 0;
+    refusals = 0;
+    for (int round = 0; round < 24; round++) begin
+      timeout_flush_round(round, 400 + 7 * round, aborts, refusals);
+    end
+    env.check(aborts > 0 && refusals > 0, $sformatf(
+              "the rounds reached both outcomes (%0d aborts, %0d flushes)", aborts, refusals));
+    env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
+    env.drain();
+
+    // Check that reads after the rounds are exact
+    say("reads and writes after the rounds");
+    for (int k = 0; k < 8; k++) begin
+      void'(env.read(0, BAR2 + off(32'hc000 + 128 * k), 128, BAR_2));
+      void'(env.write(0, BAR2 + off(32'hd000 + 128 * k), 128, BAR_2));
+    end
+    env.drain();
+    env.check(env.sb.pending() == 0, "traffic after the rounds is exact");
+  endtask
