@@ -248,6 +248,11 @@
     end
   endtask
 
+  // Name a cycle by its offset from t
+  static function string cycle_name(int offset);
+    return offset < 0 ? $sformatf("t%0d", offset) : $sformatf("t+%0d", offset);
+  endfunction
+
   // One 64-byte read from side A held at side B's completer. Its completion is sent to side B,
   // and side B's link goes down lead cycles later, a few cycles before or after the completion
   // is taken. The outcome follows the cycle of the take against the first cycle t in which the
@@ -307,15 +312,15 @@
     covered[offset] = 1'b1;
     handled = offset <= -2;
     say($sformatf(
-        "round %0d: completion taken in cycle t%0s%0d, side A got %0d SC and %0d UR completions, side B reported %0d unexpected",
-        round, offset < 0 ? "" : "+", offset, flush_sc, flush_ur, flush_unexpected));
+        "round %0d: completion taken in cycle %s, side A got %0d SC and %0d UR completions, side B reported %0d unexpected",
+        round, cycle_name(offset), flush_sc, flush_ur, flush_unexpected));
     if (handled)
       env.check(flush_sc == 1 && flush_ur == 0 && flush_other == 0 && flush_unexpected == 0,
-                $sformatf("completion taken in cycle t%0d is handled before the flush", offset));
+                $sformatf("completion taken in cycle %s is handled before the flush", cycle_name(offset)));
     else
       env.check(flush_sc == 0 && flush_ur == 1 && flush_other == 0 && flush_unexpected == 1,
-                $sformatf("completion taken in cycle t%0s%0d is dropped as unexpected and the flush answers the read",
-                          offset < 0 ? "" : "+", offset));
+                $sformatf("completion taken in cycle %s is dropped as unexpected and the flush answers the read",
+                          cycle_name(offset)));
   endtask
 
   task test_review_flush_offsets();
@@ -429,14 +434,17 @@
   endtask
 
   // A read from side A waits at side B's transmit port with the NP ready low until its tag
-  // times out or side B's link goes down, whichever comes first. Either way the read gets
-  // exactly one completion: the Completer Abort with ERR_CPL_TIMEOUT at side B when the
-  // timeout came first, or the UR completion of the flush without a report.
-  task timeout_flush_round(int round, int unsigned delay, ref int unsigned aborts,
+  // times out or it is refused, by a link down of side B or by side B's bus master enable
+  // clearing, whichever comes first. Either way the read gets exactly one completion: the
+  // Completer Abort with ERR_CPL_TIMEOUT at side B when the timeout came first, or a UR
+  // completion without a report.
+  task timeout_flush_round(int round, bit bus_master, int unsigned delay, ref int unsigned aborts,
                            ref int unsigned refusals);
     bn_pred pred;
     int unsigned taken_before;
     int unsigned waited;
+    string cause;
+    cause = bus_master ? "bus master enable clear" : "link down";
     env.ctrl[1].tx_ready_pct[1] = 0;
     env.sb.lossy = '{1, 1};
     taken_before = env.ctrl[0].rx_first[CLS_NP];
@@ -448,18 +456,26 @@
       watch_errors(1);
     join_none
 
-    // Take side B's link down a set time after side A took the read
+    // Refuse the read a set time after side A took it
     waited = 0;
     while (env.ctrl[0].rx_first[CLS_NP] == taken_before && waited < 1000) begin
       cycles(1, 0);
       waited++;
     end
     cycles(delay, 1);
-    env.model.side[1].link = LINK_DOWN;
-    env.ctrl[1].set_link(LINK_DOWN);
-    cycles(200, 1);
-    env.model.side[1].link = LINK_L0;
-    env.ctrl[1].set_link(LINK_L0);
+    if (bus_master) begin
+      env.model.side[1].cfg.bus_master_en = 1'b0;
+      env.drive_cfg(1);
+      cycles(200, 1);
+      env.model.side[1].cfg.bus_master_en = 1'b1;
+      env.drive_cfg(1);
+    end else begin
+      env.model.side[1].link = LINK_DOWN;
+      env.ctrl[1].set_link(LINK_DOWN);
+      cycles(200, 1);
+      env.model.side[1].link = LINK_L0;
+      env.ctrl[1].set_link(LINK_L0);
+    end
     env.ctrl[1].tx_ready_pct[1] = 100;
     cycles(300, 1);
     flush_watch_on = 1'b0;
@@ -472,8 +488,8 @@
 
     // Check that the read got one completion and that the report agrees with it
     say($sformatf(
-        "round %0d: link down %0d cycles after the read was taken, side A got %0d CA, %0d UR and %0d SC, side B reported %0d timeouts",
-        round, delay, flush_other, flush_ur, flush_sc, err_seen[ERR_CPL_TIMEOUT]));
+        "round %0d: %s %0d cycles after the read was taken, side A got %0d CA, %0d UR and %0d SC, side B reported %0d timeouts",
+        round, cause, delay, flush_other, flush_ur, flush_sc, err_seen[ERR_CPL_TIMEOUT]));
     if (flush_other == 1) aborts++;
     if (flush_ur == 1) refusals++;
     env.check(flush_sc == 0 && flush_other + flush_ur == 1 &&
@@ -485,17 +501,22 @@
   task test_review_timeout_flush();
     int unsigned aborts;
     int unsigned refusals;
+    string cause;
     setup();
     say("side B's completion timeout at 64 cycles a tick, its NP ready low in every round");
     env.reg_write(1, REG_CPL_TIMEOUT, 64);
     env.drain();
-    aborts = 0;
-    refusals = 0;
-    for (int round = 0; round < 24; round++) begin
-      timeout_flush_round(round, 400 + 7 * round, aborts, refusals);
+    for (int pass = 0; pass < 2; pass++) begin
+      cause = pass == 1 ? "bus master enable" : "link down";
+      aborts = 0;
+      refusals = 0;
+      for (int round = 0; round < 24; round++) begin
+        timeout_flush_round(24 * pass + round, pass == 1, 400 + 7 * round, aborts, refusals);
+      end
+      env.check(aborts > 0 && refusals > 0, $sformatf(
+                "the %s rounds reached both outcomes (%0d aborts, %0d refusals)", cause, aborts,
+                refusals));
     end
-    env.check(aborts > 0 && refusals > 0, $sformatf(
-              "the rounds reached both outcomes (%0d aborts, %0d flushes)", aborts, refusals));
     env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
     env.drain();
 
