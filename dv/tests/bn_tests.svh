@@ -125,6 +125,12 @@ class bn_tests #(
       "meet_timeout_down": test_meet_timeout_down();
       "meet_timeout_bme": test_meet_timeout_bme();
       "meet_timeout_discard": test_meet_timeout_discard();
+      "review_tx_back_to_back": test_review_tx_back_to_back();
+      "review_credit_window": test_review_credit_window();
+      "review_cpl_malformed": test_review_cpl_malformed();
+      "review_flush_offsets": test_review_flush_offsets();
+      "review_orphan_late": test_review_orphan_late();
+      "review_timeout_flush": test_review_timeout_flush();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -140,5 +146,6 @@ class bn_tests #(
   `include "bn_tests_egress.svh"
   `include "bn_tests_port.svh"
   `include "bn_tests_meet.svh"
+  `include "bn_tests_review.svh"
   `include "bn_random.svh"
 endclass
