@@ -1240,8 +1240,11 @@ Orphaned reads
 
 When x's link goes down or x's logic is reset, every tag in use in direction
 xy becomes orphaned. Its completions, received or synthesized, are
-discarded however late they come, and the tag is freed by the completion that
-ends it, or is quarantined as after a timeout if none does. A tag that a
+discarded without a report while the tag is in use, and the tag is freed by
+the completion that ends it, or is quarantined as after a timeout if none
+does. A completion that arrives after the tag timed out meets the quarantined
+tag and is dropped as unexpected, as for any read (Completion timeout and
+quarantine). A tag that a
 link-down flush of y left owed a UR completion is orphaned as well. Its owed
 completion is discarded and the tag is then quarantined, so x never receives
 a completion for a read it has forgotten. Non-posted requests from x still

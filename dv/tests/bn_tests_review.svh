@@ -362,8 +362,8 @@
 
   // A read of side A's hosts is outstanding on side B's link when side A's link goes down, so
   // its tag is orphaned. The tag times out as usual, and the completer's answer comes after
-  // that, while the tag is quarantined. That completion is discarded without an error, as every
-  // completion of an orphaned tag is.
+  // that, while the tag is quarantined. That completion is dropped as unexpected, as for any
+  // read, and nothing reaches side A.
   task test_review_orphan_late();
     bn_tlp request;
     bn_tlp parts[$];
@@ -416,17 +416,19 @@
     env.model.side[0].link = LINK_L0;
     env.ctrl[0].set_link(LINK_L0);
     cycles(40, 1);
+    env.sb.optional_err[1][ERR_UNEXP_CPL] = 1'b1;
     void'(env.send(1, parts[0]));
     env.drain(3000);
     err_watch_on = 1'b0;
     cycles(2, 1);
 
-    env.check(err_seen[ERR_UNEXP_CPL] == 0, $sformatf(
-              "the late completion of the orphaned tag raised no error (%0d ERR_UNEXP_CPL at side B)",
+    env.check(err_seen[ERR_UNEXP_CPL] == 1, $sformatf(
+              "the late completion of the orphaned tag was dropped as unexpected (%0d ERR_UNEXP_CPL at side B)",
               err_seen[ERR_UNEXP_CPL]));
     env.check(env.sb.pending() == 0, "nothing reached side A for the orphaned read");
     env.model.orphaned[1].delete(bridge_tag);
     env.sb.optional_err[1].delete(ERR_CPL_TIMEOUT);
+    env.sb.optional_err[1].delete(ERR_UNEXP_CPL);
     env.reg_write(1, REG_CPL_TIMEOUT, 32'(CPL_TIMEOUT_RESET_DEFAULT));
     env.drain();
     env.completer_split[1] = 64;
