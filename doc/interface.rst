@@ -324,8 +324,8 @@ Transmit port
 The bridge raises at most one valid per cycle. It raises a valid for a first
 beat only while ``x_link_state`` is L0 and only when the transmit credits for
 the whole TLP are available, whatever the channel's ready. Every valid comes
-from a register, gated only by ``x_link_state`` and the reset of side x in
-the same cycle, with no path from any ready. Once a first beat is taken, no
+from a register, gated only by ``x_link_state`` of the same cycle, with no
+path from any ready. Once a first beat is taken, no
 other channel's valid rises until the last beat of that TLP is taken. Valid
 may be low between beats.
 
