@@ -136,6 +136,12 @@ ep_read               Reads received with EP set leave with EP clear, a poisoned
 l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
 l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
 reset_held_writes     Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
+cfg_ports             RO and IDO enables clear at both sides, so forwarded requests leave with RO and IDO clear while completions keep them, a non-posted data credit limit of 0, a max payload code of 4096 bytes taken as 512, and writes and reads around a max payload size of 128 bytes and max read request sizes of 256 and 512 bytes, with their UR reports and counts
+bar_sizes             BAR2 and BAR4 at their smallest sizes at side A (4 KB BAR2 with a 3 KB limit, 4 KB segments) and at 256 MB at side B, with host address bits above the BAR set and requests at and past each limit and segment end (default, small and large builds)
+err_overflow          Five error events while the report ready is low: the first four are reported in order once it rises, and the fifth sets ERR_STATUS.OVERFLOW, is counted and requests the error vector. Reports and MSI-X requests stay unchanged while their readies are low, and ERR_STATUS and CNT_UR clear only as their access types allow
+np_order              An IDO read and an IDO completion of other requesters pass writes held at the transmit port, a plain read waits for the writes, and a later IDO read waits behind the plain read
+reg_bytes             Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
+tag_order             Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
 

@@ -132,6 +132,12 @@ DV_ARGS_random10 := +RANDOM_CYCLES=60000
 DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
+# Rules of the specification that the tests above leave unchecked: controller configuration
+# inputs, BAR sizes, the error report queue, read order, register byte enables and tags
+DV_RUNS_default += gaps:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
+DV_RUNS_small += gaps:92:tag_order+bar_sizes+reg_bytes
+DV_RUNS_large += gaps:93:tag_order+bar_sizes+reg_bytes
+
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,
 # and RANDOM_ARGS adds plusargs (the clock periods), with RANDOM_NAME naming the runs apart.

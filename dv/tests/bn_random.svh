@@ -62,6 +62,10 @@
   bn_pred rnd_pair_drop[$];
   bit rnd_errors;
   bit rnd_faults;
+  bit rnd_stress;
+  bit rnd_stop_clock;
+  bit rnd_resets;
+  int unsigned rnd_tick;
   int unsigned rnd_drivers;
   int unsigned rnd_cycles;
   rnd_cpl_t rnd_cpls[2][$];
@@ -594,17 +598,21 @@
         cycles(20, s);
         continue;
       end
-      for (int c = 0; c < 3; c++) env.ctrl[s].tx_ready_pct[c] = rnd_pick('{100, 100, 80, 50, 25});
-      if ($urandom_range(7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
+      for (int c = 0; c < 3; c++)
+      env.ctrl[s].tx_ready_pct[c] = rnd_stress ? rnd_pick('{50, 25, 25, 10}) :
+          rnd_pick('{100, 100, 80, 50, 25});
+      if ($urandom_range(rnd_stress ? 3 : 7) == 0) env.ctrl[s].tx_ready_pct[$urandom_range(2)] = 0;
 
       // Pulse one channel's ready for single cycles now and then
       env.ctrl[s].tx_ready_period = '{0, 0, 0};
       if ($urandom_range(5) == 0)
         env.ctrl[s].tx_ready_period[$urandom_range(2)] = rnd_pick('{2, 3, 5, 8});
-      env.ctrl[s].cred_delay = rnd_pick('{4, 20, 60, 150, 300});
-      env.ctrl[s].msix_ready_pct = rnd_pick('{100, 60, 20});
-      env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_pick('{100, 100, 60, 10});
-      rnd_gap_max[s] = rnd_pick('{0, 2, 8, 30});
+      env.ctrl[s].cred_delay = rnd_stress ? rnd_pick('{60, 150, 300}) :
+          rnd_pick('{4, 20, 60, 150, 300});
+      env.ctrl[s].msix_ready_pct = rnd_stress ? rnd_pick('{20, 5}) : rnd_pick('{100, 60, 20});
+      env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_stress ? rnd_pick('{5, 0}) :
+          rnd_pick('{100, 100, 60, 10});
+      rnd_gap_max[s] = rnd_stress ? 0 : rnd_pick('{0, 2, 8, 30});
       cycles($urandom_range(100, 600), s);
     end
     rnd_calm(s);
@@ -759,7 +767,7 @@
       say($sformatf("%s left side %s with tag %0d and will time out", original.describe(),
                     s == 0 ? "A" : "B", tag));
       if ($urandom_range(1) == 0) begin
-        rnd_schedule(s, rnd_item($realtime + period * (10 * RND_TICK), parts[0], RND_UNEXP, tag,
+        rnd_schedule(s, rnd_item($realtime + period * (10 * rnd_tick), parts[0], RND_UNEXP, tag,
                                  1'b0));
         rnd_note(s, "completion late");
       end
@@ -903,7 +911,7 @@
     rnd_hold[v] = 1'b1;
     waited = 0;
     while (!(rnd_parked[v] && rnd_plain_queue(v) && !rnd_table_queued(1 - v))
-           && waited < 24 * RND_TICK) begin
+           && waited < 24 * rnd_tick) begin
       cycles(1, v);
       waited++;
     end
@@ -917,7 +925,7 @@
     int unsigned waited;
     rnd_hold[x] = 1'b1;
     waited = 0;
-    while (!rnd_parked[x] && waited < 24 * RND_TICK) begin
+    while (!rnd_parked[x] && waited < 24 * rnd_tick) begin
       cycles(1, x);
       waited++;
     end
@@ -1321,7 +1329,7 @@
     rnd_hold = '{1, 1};
     env.ctrl[v].l1_enable = 1'b1;
     waited = 0;
-    while (env.ctrl[v].link != LINK_L1 && waited < 16 * RND_TICK) begin
+    while (env.ctrl[v].link != LINK_L1 && waited < 16 * rnd_tick) begin
       cycles(1, v);
       waited++;
     end
@@ -1348,7 +1356,7 @@
     if (s == 1) env.reg_write(s, REG_BAR2_XLAT_HI, 32'h0000_0003);
     for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
     env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
-    env.reg_write(s, REG_CPL_TIMEOUT, RND_TICK);
+    env.reg_write(s, REG_CPL_TIMEOUT, rnd_tick);
     env.reg_write(s, REG_ERR_STATUS, 32'h1);
     for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
     for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
@@ -1451,6 +1459,15 @@
     // Doorbells and messages from v inside the crossing toward o may be lost
     rnd_all_uncertain(o);
     rnd_link_event(o, 1'b1);
+
+    // Stop v's clock for part of its reset, timed on the other side's clock
+    if (rnd_stop_clock) begin
+      cycles($urandom_range(0, 20), v);
+      env.ctrl[v].vif.clk_run = 1'b0;
+      cycles($urandom_range(1, 600), o);
+      env.ctrl[v].vif.clk_run = 1'b1;
+      rnd_note(v, "clock stopped in reset");
+    end
     cycles($urandom_range(10, 300), v);
 
     // Accesses presented as the reset ends, at v a register read and a write that
@@ -1470,7 +1487,7 @@
 
     // Restore the completion timeout ahead of the rest of the configuration, because the
     // completions for reads issued on v's link queue behind it at v's controller
-    env.reg_write(v, REG_CPL_TIMEOUT, RND_TICK);
+    env.reg_write(v, REG_CPL_TIMEOUT, rnd_tick);
     taken = env.ctrl[v].rx_taken;
     env.ctrl[v].vif.rst_n = 1'b1;
     waited = 0;
@@ -1557,7 +1574,8 @@
   // Link events and resets at random points of the run
   task rnd_events();
     string names[6] = '{"l1 A", "l1 B", "down A", "down B", "reset A", "reset B"};
-    int unsigned order[6] = '{0, 1, 2, 3, 4, 5};
+    int unsigned order[$] = '{0, 1, 2, 3, 4, 5};
+    if (!rnd_resets) order = '{0, 1, 2, 3};
     order.shuffle();
     foreach (order[i]) begin
       cycles($urandom_range(rnd_cycles / 14, rnd_cycles / 10));
@@ -1586,6 +1604,12 @@
         env.ctrl[s].cred_inf[5] = 1'b0;
         env.ctrl[s].cred_adv[4] = 16;
         env.ctrl[s].cred_adv[5] = 256;
+      end
+
+      // Fewest credits that still pass the largest TLP of each class
+      if (rnd_stress) begin
+        env.ctrl[s].cred_adv = '{2, 40, 2, 64, 2, 40};
+        env.ctrl[s].cred_inf = '{0, 0, 0, 0, 0, 0};
       end
     end
     env.drain();
@@ -1941,6 +1965,15 @@
     // Plusargs leave out errors, completer faults or link events and resets when a seed is debugged
     rnd_errors = !$test$plusargs("RANDOM_NO_ERRORS");
     rnd_faults = !$test$plusargs("RANDOM_NO_FAULTS");
+
+    // Knobs at their edges: harsh readies and credits, a clock stopped in each reset, no
+    // resets where the quarantine is too long to wait for, and the completion tick
+    rnd_stress = $test$plusargs("RANDOM_STRESS");
+    rnd_stop_clock = $test$plusargs("RANDOM_STOP_CLOCK");
+    rnd_resets = !$test$plusargs("RANDOM_NO_RESETS");
+    if (!$value$plusargs("RANDOM_TICK=%d", rnd_tick)) rnd_tick = RND_TICK;
+    say($sformatf("knobs: stress %0b, clock stop %0b, resets %0b, tick %0d", rnd_stress,
+                  rnd_stop_clock, rnd_resets, rnd_tick));
     say("configuring the random run");
     rnd_configure();
     checked_before = env.sb.checked;
@@ -1980,7 +2013,7 @@
     while (rnd_drivers > 0) cycles(1);
     // Leave ten ticks for the timeouts of the last reads and the late completions after them
     say("traffic stopped, draining");
-    rnd_drain(40 * RND_TICK, 10 * RND_TICK);
+    rnd_drain(40 * rnd_tick, 10 * rnd_tick);
     env.sb.settle_pairs();
     for (int s = 0; s < 2; s++) begin
       for (int i = 0; i < NUM_SPADS; i++) if (!rnd_spad[s][i].loose) rnd_spad[s][i].settle();
@@ -2008,8 +2041,9 @@
     rnd_print();
     foreach (rnd_events_done[name]) say($sformatf("event done: %s", name));
     if (!$test$plusargs("RANDOM_NO_EVENTS")) begin
-      env.check(rnd_events_done.size() == 6, $sformatf("%0d of 6 link events and resets done",
-                                                       rnd_events_done.size()));
+      env.check(rnd_events_done.size() == (rnd_resets ? 6 : 4), $sformatf(
+                "%0d of %0d link events and resets done", rnd_events_done.size(),
+                rnd_resets ? 6 : 4));
       for (int s = 0; s < 2; s++)
       env.check(!rnd_sent[s].exists("event skipped"), $sformatf(
                 "side %0d skipped no event for want of idle receive ports", s));

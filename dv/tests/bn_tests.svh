@@ -118,6 +118,12 @@ class bn_tests #(
       "l1_hyst_raise": test_l1_hyst_raise();
       "l1_peer_unclocked": test_l1_peer_unclocked();
       "reset_held_writes": test_reset_held_writes();
+      "cfg_ports": test_cfg_ports();
+      "bar_sizes": test_bar_sizes();
+      "err_overflow": test_err_overflow();
+      "np_order": test_np_order();
+      "reg_bytes": test_reg_bytes();
+      "tag_order": test_tag_order();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -132,5 +138,6 @@ class bn_tests #(
   `include "bn_tests_refusal.svh"
   `include "bn_tests_egress.svh"
   `include "bn_tests_port.svh"
+  `include "bn_tests_gaps.svh"
   `include "bn_random.svh"
 endclass
