@@ -141,6 +141,7 @@ bar_sizes             BAR2 and BAR4 at their smallest sizes at side A (4 KB BAR2
 err_overflow          Five error events while the report ready is low: the first four are reported in order once it rises, and the fifth sets ERR_STATUS.OVERFLOW, is counted and requests the error vector. Reports and MSI-X requests stay unchanged while their readies are low, and ERR_STATUS and CNT_UR clear only as their access types allow
 np_order              An IDO read and an IDO completion of other requesters pass writes held at the transmit port, a plain read waits for the writes, and a later IDO read waits behind the plain read
 reg_bytes             Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
+drain_gapped          A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write is dropped and counted at the down side, and a_drain_bound checks the local containment bound, which the design exceeds (a known issue)
 tag_order             Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
@@ -298,6 +299,17 @@ different clocks keep their own logs. For example, ``make test-random SEEDS=8
 SEED_FIRST=1200 RANDOM_CONFIG=large RANDOM_NAME=skew
 RANDOM_ARGS='+A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233'`` runs eight seeds of the
 large build with B's clock 0.5% slower.
+
+Four plusargs move the random test's knobs to their edges:
+
+=================== ================================================================================
+Plusarg             Effect
+=================== ================================================================================
++RANDOM_STRESS      Transmit readies at 10% to 50%, one of them held low more often, credit limits of 2 header and 40 data credits per class returned after 60 to 300 cycles, MSI-X ready at 5% or 20%, error ready at 0% or 5%, and no gaps between requests
++RANDOM_STOP_CLOCK  The clock of the side being reset stops for 1 to 600 cycles of the other side inside its reset
++RANDOM_TICK=N      CPL_TIMEOUT of N cycles instead of 1,024
++RANDOM_NO_RESETS   No resets, only the link events. The plain build needs it, because its post-reset quarantine lasts 4.5 million cycles
+=================== ================================================================================
 
 The table gives the seeds run outside CI with ``make test-random``, with the
 transmit ready checks and the pulsed ready policy in place, on the RTL before

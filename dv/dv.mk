@@ -133,10 +133,12 @@ DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
 # Rules of the specification that the tests above leave unchecked: controller configuration
-# inputs, BAR sizes, the error report queue, read order, register byte enables and tags
-DV_RUNS_default += gaps:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
-DV_RUNS_small += gaps:92:tag_order+bar_sizes+reg_bytes
-DV_RUNS_large += gaps:93:tag_order+bar_sizes+reg_bytes
+# inputs, BAR sizes, the error report queue, read order, register byte enables, tags, and the
+# local containment bound while the other side still writes a TLP with gaps between its beats
+DV_RUNS_default += rules:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
+DV_RUNS_default += drain_gapped:94:drain_gapped
+DV_RUNS_small += rules:92:tag_order+bar_sizes+reg_bytes
+DV_RUNS_large += rules:93:tag_order+bar_sizes+reg_bytes
 
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,

@@ -109,7 +109,8 @@
     for (int i = 0; i < 256; i++) begin
       rnd_next_tag[x] = (rnd_next_tag[x] + 1) % 256;
       if (!rnd_busy[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x])))
-          && !env.sb.exp_cpl[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x]))))
+          && !env.sb.exp_cpl[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x])))
+          && !env.sb.owed[x].exists(rnd_key(req_id, 10'(rnd_next_tag[x]))))
         break;
     end
     return 10'(rnd_next_tag[x]);
@@ -1204,13 +1205,15 @@
     end
   endfunction
 
-  // Forget requester keys of side s whose reads get no completion, and make their completions optional
-  function void rnd_forgive(int s, bit all_kinds);
+  // Forget requester keys of side s whose reads may get no completion, and make their
+  // completions optional. An owed completion that already waits in s's own domain can still
+  // come when the other side is reset, so its key is kept owed and is not used again.
+  function void rnd_forgive(int s, bit all_kinds, bit keep_owed = 1'b0);
     int unsigned keys[$];
     foreach (rnd_busy[s][key]) if (all_kinds || rnd_busy[s][key] != 3) keys.push_back(key);
     foreach (keys[k]) begin
       rnd_busy[s].delete(keys[k]);
-      env.sb.owed[s].delete(keys[k]);
+      if (!keep_owed) env.sb.owed[s].delete(keys[k]);
       if (env.sb.exp_cpl[s].exists(keys[k]))
         foreach (env.sb.exp_cpl[s][keys[k]][i]) env.sb.exp_cpl[s][keys[k]][i].optional = 1'b1;
       rnd_note(s, "read forgiven");
@@ -1397,7 +1400,7 @@
     env.model.orphaned[v].delete();
     env.sb.make_optional(v, 1'b1, 1'b1, 1'b1, 1'b1);
     env.sb.make_optional(o, 1'b1, 1'b1, 1'b0, 1'b0);
-    rnd_forgive(o, 1'b0);
+    rnd_forgive(o, 1'b0, 1'b1);
     rnd_forgive(v, 1'b1);
     rnd_orphan(v);
     env.sb.delivered_p = env.model.p_count;
@@ -2049,9 +2052,15 @@
                 "side %0d skipped no event for want of idle receive ports", s));
     end
     for (int s = 0; s < 2; s++) begin
-      for (int c = 0; c < 4; c++)
-      env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
-                "side %0d class %0d has checks", s, c));
+      for (int c = 0; c < 4; c++) begin
+        // Reads reach side s only once the post-reset quarantine of their direction is over
+        if (c == int'(CLS_NP) && env.model.quarantine_state(1 - s) != QUARANTINE_OFF) begin
+          say($sformatf("side %0d class %0d unchecked, every read toward it met the quarantine", s, c));
+          continue;
+        end
+        env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
+                  "side %0d class %0d has checks", s, c));
+      end
       env.completer_on[s] = 1'b1;
     end
   endtask

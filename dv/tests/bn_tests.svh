@@ -124,6 +124,7 @@ class bn_tests #(
       "np_order": test_np_order();
       "reg_bytes": test_reg_bytes();
       "tag_order": test_tag_order();
+      "drain_gapped": test_drain_gapped();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

@@ -1,4 +1,4 @@
-// Top-level tests: attributes, size limits, error reports, read order, register bytes, tags
+// Top-level tests: attributes, sizes, error reports, read order, register bytes, tags, containment
 // Included in the body of class bn_tests.
 
   typedef struct {
@@ -846,4 +846,57 @@
     env.drain();
     gap_watch_stop();
     env.check(env.sb.pending() == 0, "every completion of the tag test matched the model");
+  endtask
+
+  // A write that side y admitted just before side x's link goes down, with its beats sent 30
+  // cycles apart by y's controller, against the local containment bound of side x
+  task test_drain_gapped();
+    bn_tlp tlp;
+    int y;
+    int unsigned taken;
+    int unsigned waited;
+    setup(1'b0);
+    for (int x = 0; x < 2; x++) env.reg_write(x, REG_CNT_PEER_DROP, 0);
+    env.drain();
+    for (int x = 0; x < 2; x++) begin
+      y = 1 - x;
+
+      // Start a 512-byte write at y with idle cycles between its beats
+      say($sformatf("side %s sends a 512-byte write toward side %s, 30 idle cycles between beats",
+                    y == 0 ? "A" : "B", x == 0 ? "A" : "B"));
+      env.ctrl[y].rx_beat_gap_min = 30;
+      env.ctrl[y].rx_beat_gap_max = 30;
+      taken = env.ctrl[y].rx_first[CLS_P];
+      tlp = new();
+      tlp.make_request(1'b1, BAR2 + off(32'h2000), 512, env_t::SHARED_RID, 10'd0, BAR_2);
+      tlp.fill(150 + x);
+      env.send_egress_drop(y, tlp);
+      waited = 0;
+      while (env.ctrl[y].rx_first[CLS_P] == taken && waited < 1000) begin
+        cycles(1, y);
+        waited++;
+      end
+      env.check(env.ctrl[y].rx_first[CLS_P] == taken + 1, "the first beat of the write was taken");
+
+      // Take x's link down two cycles later and keep it down until the write has arrived
+      cycles(2, y);
+      say($sformatf("side %s's link goes down two cycles after the first beat was taken",
+                    x == 0 ? "A" : "B"));
+      env.model.side[x].link = LINK_DOWN;
+      env.ctrl[x].set_link(LINK_DOWN);
+      cycles(400, x);
+      env.check(env.ctrl[y].rx_idle(), $sformatf("side %s sent the last beat while the link was down",
+                                                 y == 0 ? "A" : "B"));
+      env.model.side[x].link = LINK_L0;
+      env.ctrl[x].set_link(LINK_L0);
+      env.ctrl[y].rx_beat_gap_min = 0;
+      env.ctrl[y].rx_beat_gap_max = 0;
+      cycles(200, x);
+
+      // The write is counted as dropped at x's egress, and traffic flows again
+      void'(env.reg_read_expect(x, REG_CNT_PEER_DROP, 1));
+      void'(env.write(y, BAR2 + off(32'h3000), 512, BAR_2, 160 + x));
+      env.drain();
+    end
+    env.check(env.sb.pending() == 0, "nothing of the gapped writes reached the down side");
   endtask
