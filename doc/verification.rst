@@ -308,7 +308,7 @@ Plusarg             Effect
 +RANDOM_STRESS      Transmit readies at 10% to 50%, one of them held low more often, credit limits of 2 header and 40 data credits per class returned after 60 to 300 cycles, MSI-X ready at 5% or 20%, error ready at 0% or 5%, and no gaps between requests
 +RANDOM_STOP_CLOCK  The clock of the side being reset stops for 1 to 600 cycles of the other side inside its reset
 +RANDOM_TICK=N      CPL_TIMEOUT of N cycles instead of 1,024
-+RANDOM_NO_RESETS   No resets, only the link events. The plain build needs it, because its post-reset quarantine lasts 4.5 million cycles
++RANDOM_NO_RESETS   No resets, only the link events and L1. The plain build runs the random test with it and +NO_READ_WAIT, because its post-reset quarantine lasts 4.5 million cycles, so there every BAR2 and BAR4 read gets UR and no read reaches the other side
 =================== ================================================================================
 
 The table gives the seeds run outside CI with ``make test-random``, with the
@@ -349,6 +349,51 @@ The failures were faults of the random test, not of the design:
    of the other side matched it, so the write appeared refused 115 cycles
    after the link returned. Each register write now has its own tag, which
    leaves such a match possible only for writes 256 register writes apart.
+
+On the present RTL these seeds ran with the plusargs above, named in the
+table without their +RANDOM_ or + prefix. Clocks are the periods of A and B in
+ns where they differ.
+
+======= =================================================== ============ ========================================
+Build   Plusargs and clocks                                 Seeds        Result
+======= =================================================== ============ ========================================
+default None                                                4000 to 4005 5 passed, 4001 failed on a_drain_bound
+default STRESS                                              4006 to 4013 8 passed
+default STOP_CLOCK, A 2.778, B 2.198                        4014 to 4019 6 passed
+default STOP_CLOCK, STRESS, A 2.198, B 2.778                4020 to 4023 3 passed, 4023 failed on a_drain_bound
+default TICK=512                                            4024 to 4027 4 passed
+default STRESS, STOP_CLOCK, 300,000 cycles                  4028, 4029   2 passed
+small   A 2.778, B 2.198                                    4100 to 4102 3 passed
+small   STRESS, STOP_CLOCK, A 2.198, B 2.778                4103 to 4105 3 passed
+large   None                                                4200, 4201   2 passed
+large   STRESS, STOP_CLOCK, A 2.778, B 2.198                4202, 4203   2 passed, 4202 after fix 4 below
+plain   NO_RESETS, NO_READ_WAIT                             4300, 4301   2 passed
+plain   NO_RESETS, NO_READ_WAIT, STRESS, A 2.198, B 2.778   4302, 4303   2 passed, 4300 to 4303 after fix 5 below
+macro   40,000 cycles                                       4400, 4401   2 passed
+macro   40,000 cycles, STRESS, STOP_CLOCK, A 2.778, B 2.198 4402, 4403   2 passed
+narrow  None                                                4500, 4501   2 passed
+narrow  STRESS, STOP_CLOCK, A 2.198, B 2.778                4502, 4503   2 passed
+======= =================================================== ============ ========================================
+
+Seeds 4001 and 4023 fail only on a_drain_bound of bn_ord, and every scoreboard
+and port check of them passes. In both, the side whose link stays up still
+presents TLPs toward the down side for the whole bound. In 4023 the write half
+of the crossing toward the down side stays busy, as in drain_gapped, which
+reproduces it in both directions. In 4001 the non-posted lane stays busy as
+well, while the requester side's NP ready stays low and no UR completion of
+the refused reads reaches its port. The interface specification (Link-down
+containment) states the bound independently of the other side, so the bound,
+the design or the checker must change. Two more faults of the random test were
+fixed:
+
+4. Owed UR completions of a side's reads that wait in its own transmit unit
+   for completion credits when the other side is reset are still delivered
+   (seed 4202 of the large build). The test had dropped them as lost with the
+   other side's domain. It now accepts one owed completion per requester key
+   after such a reset and does not use that key again.
+5. In the plain build every read meets the post-reset quarantine, so no read
+   reaches either transmit port. The test no longer requires non-posted checks
+   at a side while the quarantine of the reads toward it lasts.
 
 Refusal window test
 -------------------
