@@ -291,7 +291,9 @@ merge, so a request that overtakes its writes is hidden when a later request
 of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
-each in small and large). ``make test-random SEEDS=N`` runs N more seeds from
+each in small and large). Seed 4021 runs there as well, as random_edge in the
+default build, with +RANDOM_STRESS and +RANDOM_STOP_CLOCK and the clocks at 455
+and 360 MHz. ``make test-random SEEDS=N`` runs N more seeds from
 1000 on the default build. SEED_FIRST sets the first seed, RANDOM_CONFIG
 another build of DV_CONFIGS, RANDOM_ARGS more plusargs such as the clock
 periods, and RANDOM_NAME the prefix of the run names, so that runs with

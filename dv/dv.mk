@@ -137,6 +137,10 @@ DV_ARGS_random12 := +RANDOM_CYCLES=60000
 # local containment bound while the other side still writes a TLP with gaps between its beats
 DV_RUNS_default += rules:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
 DV_RUNS_default += drain_gapped:94:drain_gapped
+
+# One random seed with the knobs at their edges, the clocks at 455 and 360 MHz
+DV_RUNS_default += random_edge:4021:random
+DV_ARGS_random_edge := +RANDOM_STRESS +RANDOM_STOP_CLOCK +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.778
 DV_RUNS_small += rules:92:tag_order+bar_sizes+reg_bytes
 DV_RUNS_large += rules:93:tag_order+bar_sizes+reg_bytes
 
