@@ -142,6 +142,13 @@ meet_cpl_down         The first or second half of a read's completion, or the wh
 meet_timeout_down     A read held at the transmit port or on the link, the link down from 2 cycles before its timeout cycle to 1 cycle after it, both ways
 meet_timeout_bme      A held read whose side's bus master enable falls 40 cycles before its timeout cycle to 1 cycle after it, one completion and the report only with the Completer Abort, both ways
 meet_timeout_discard  A held read whose requester's link goes down 40 cycles before its timeout cycle to that cycle, no completion and the report only when the timeout wins, both ways
+cfg_ports             RO and IDO enables clear at both sides, so forwarded requests leave with RO and IDO clear while completions keep them, a non-posted data credit limit of 0, a max payload code of 4096 bytes taken as 512, and writes and reads around a max payload size of 128 bytes and max read request sizes of 256 and 512 bytes, with their UR reports and counts
+bar_sizes             BAR2 and BAR4 at their smallest sizes at side A (4 KB BAR2 with a 3 KB limit, 4 KB segments) and at 256 MB at side B, with host address bits above the BAR set and requests at and past each limit and segment end (default, small and large builds)
+err_overflow          Five error events while the report ready is low: the first four are reported in order once it rises, and the fifth sets ERR_STATUS.OVERFLOW, is counted and requests the error vector. Reports and MSI-X requests stay unchanged while their readies are low, and ERR_STATUS and CNT_UR clear only as their access types allow
+np_order              An IDO read and an IDO completion of other requesters pass writes held at the transmit port, a plain read waits for the writes, and a later IDO read waits behind the plain read
+reg_bytes             Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
+drain_gapped          A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write is dropped and counted at the down side, and a_drain_bound checks the local containment bound, which the design exceeds (a known issue)
+tag_order             Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
 
@@ -294,6 +301,8 @@ of that vector follows them.
 
 Seeds 101 to 112 run in ``make test-top`` (six in the default build, three
 each in small and large), and so do seeds 113 and 114 of the macro build.
+Seed 4021 runs in the default build as random_edge, with +RANDOM_STRESS and
++RANDOM_STOP_CLOCK and the clocks at 455 and 360 MHz.
 ``make test-random SEEDS=N`` runs N more seeds from 1000 on the default build.
 SEED_FIRST sets the first seed, RANDOM_CONFIG another build of DV_CONFIGS,
 RANDOM_ARGS more plusargs such as the clock periods, and RANDOM_NAME the
@@ -302,6 +311,17 @@ logs. For example, ``make test-random SEEDS=8
 SEED_FIRST=1200 RANDOM_CONFIG=large RANDOM_NAME=skew
 RANDOM_ARGS='+A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233'`` runs eight seeds of the
 large build with B's clock 0.5% slower.
+
+Four plusargs move the random test's knobs to their edges:
+
+=================== ================================================================================
+Plusarg             Effect
+=================== ================================================================================
++RANDOM_STRESS      Transmit readies at 10% to 50%, one of them held low more often, credit limits of 2 header and 40 data credits per class returned after 60 to 300 cycles, MSI-X ready at 5% or 20%, error ready at 0% or 5%, and no gaps between requests
++RANDOM_STOP_CLOCK  The clock of the side being reset stops for 1 to 600 cycles of the other side inside its reset
++RANDOM_TICK=N      CPL_TIMEOUT of N cycles instead of 1,024
++RANDOM_NO_RESETS   No resets, only the link events and L1. The plain build runs the random test with it and +NO_READ_WAIT, because its post-reset quarantine lasts 4.5 million cycles, so there every BAR2 and BAR4 read gets UR and no read reaches the other side
+=================== ================================================================================
 
 The table gives the seeds run outside CI with ``make test-random`` on earlier
 RTL, in which a refused read did not hold its non-posted slot, with the
@@ -342,6 +362,51 @@ follows a rule against each of them:
    matches it, so the write appears refused 115 cycles after the link
    returned. With a tag per write such a match is possible only for writes
    256 register writes apart.
+
+On the present RTL these seeds ran with the plusargs above, named in the
+table without their +RANDOM_ or + prefix. Clocks are the periods of A and B in
+ns where they differ.
+
+======= =================================================== ============ ========================================
+Build   Plusargs and clocks                                 Seeds        Result
+======= =================================================== ============ ========================================
+default None                                                4000 to 4005 5 passed, 4001 failed on a_drain_bound
+default STRESS                                              4006 to 4013 8 passed
+default STOP_CLOCK, A 2.778, B 2.198                        4014 to 4019 6 passed
+default STOP_CLOCK, STRESS, A 2.198, B 2.778                4020 to 4023 3 passed, 4023 failed on a_drain_bound
+default TICK=512                                            4024 to 4027 4 passed
+default STRESS, STOP_CLOCK, 300,000 cycles                  4028, 4029   2 passed
+small   A 2.778, B 2.198                                    4100 to 4102 3 passed
+small   STRESS, STOP_CLOCK, A 2.198, B 2.778                4103 to 4105 3 passed
+large   None                                                4200, 4201   2 passed
+large   STRESS, STOP_CLOCK, A 2.778, B 2.198                4202, 4203   2 passed, 4202 with rule 4 below
+plain   NO_RESETS, NO_READ_WAIT                             4300, 4301   2 passed
+plain   NO_RESETS, NO_READ_WAIT, STRESS, A 2.198, B 2.778   4302, 4303   2 passed, 4300 to 4303 with rule 5 below
+macro   40,000 cycles                                       4400, 4401   2 passed
+macro   40,000 cycles, STRESS, STOP_CLOCK, A 2.778, B 2.198 4402, 4403   2 passed
+narrow  None                                                4500, 4501   2 passed
+narrow  STRESS, STOP_CLOCK, A 2.198, B 2.778                4502, 4503   2 passed
+======= =================================================== ============ ========================================
+
+Seeds 4001 and 4023 fail only on a_drain_bound of bn_ord, and every scoreboard
+and port check of them passes. In both, the side whose link stays up still
+presents TLPs toward the down side for the whole bound. In 4023 the write half
+of the crossing toward the down side stays busy, as in drain_gapped, which
+reproduces it in both directions. In 4001 the non-posted lane stays busy as
+well, while the requester side's NP ready stays low and no UR completion of
+the refused reads reaches its port. The interface specification (Link-down
+containment) states the bound independently of the other side, so the bound,
+the design or the checker must change. The random test follows two more
+rules, each written after a seed failed on a fault of the test:
+
+4. Owed UR completions of a side's reads that wait in its own transmit unit
+   for completion credits when the other side is reset are still delivered
+   (seed 4202 of the large build). The test had dropped them as lost with the
+   other side's domain. It now accepts one owed completion per requester key
+   after such a reset and does not use that key again.
+5. In the plain build every read meets the post-reset quarantine, so no read
+   reaches either transmit port. The test no longer requires non-posted checks
+   at a side while the quarantine of the reads toward it lasts.
 
 Refusal window test
 -------------------

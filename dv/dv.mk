@@ -148,6 +148,18 @@ DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_
   review_malformed:83:review_cpl_malformed review_flush:84:review_flush_offsets \
   review_orphan:85:review_orphan_late review_timeout:86:review_timeout_flush
 
+# Rules of the specification that the tests above leave unchecked: controller configuration
+# inputs, BAR sizes, the error report queue, read order, register byte enables, tags, and the
+# local containment bound while the other side still writes a TLP with gaps between its beats
+DV_RUNS_default += rules:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
+DV_RUNS_default += drain_gapped:94:drain_gapped
+
+# One random seed with the knobs at their edges, the clocks at 455 and 360 MHz
+DV_RUNS_default += random_edge:4021:random
+DV_ARGS_random_edge := +RANDOM_STRESS +RANDOM_STOP_CLOCK +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.778
+DV_RUNS_small += rules:92:tag_order+bar_sizes+reg_bytes
+DV_RUNS_large += rules:93:tag_order+bar_sizes+reg_bytes
+
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,
 # and RANDOM_ARGS adds plusargs (the clock periods), with RANDOM_NAME naming the runs apart.

@@ -131,6 +131,13 @@ class bn_tests #(
       "review_flush_offsets": test_review_flush_offsets();
       "review_orphan_late": test_review_orphan_late();
       "review_timeout_flush": test_review_timeout_flush();
+      "cfg_ports": test_cfg_ports();
+      "bar_sizes": test_bar_sizes();
+      "err_overflow": test_err_overflow();
+      "np_order": test_np_order();
+      "reg_bytes": test_reg_bytes();
+      "tag_order": test_tag_order();
+      "drain_gapped": test_drain_gapped();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -147,5 +154,6 @@ class bn_tests #(
   `include "bn_tests_port.svh"
   `include "bn_tests_meet.svh"
   `include "bn_tests_review.svh"
+  `include "bn_tests_gaps.svh"
   `include "bn_random.svh"
 endclass
