@@ -20,14 +20,15 @@ DV_COV_FILES := dv/coverage/bn_cov.vlt dv/coverage/bn_cov.sv
 # Build the model code at -O1. It compiles in less than half the time of -O2 with
 # coverage on, and the long random and throughput runs still run about five times
 # faster than at -O0. The model functions are split at 1,000 statements, because
-# GCC's alias walk grows faster than linearly with function size, so the split
-# takes about 40% off the compile and leaves the runs as fast.
-DV_CXX := --output-split-cfuncs 1000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# the alias walk of GCC grows faster than linearly with function size. The split
+# takes about half off the compile and leaves the runs as fast.
+DV_SPLIT := --output-split-cfuncs 1000
+DV_CXX := $(DV_SPLIT) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # Build the plain and narrow sets and the reference check at -O0 as one translation
 # unit, because their runs are short and the build is most of their time. One unit
 # parses the model header once, where a split build makes two precompiled headers.
-DV_CXX_O0 := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0"
+DV_CXX_O0 := $(DV_SPLIT) -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 VM_PARALLEL_BUILDS=0"
 DV_CXX_plain := $(DV_CXX_O0)
 DV_CXX_narrow := $(DV_CXX_O0)
 
