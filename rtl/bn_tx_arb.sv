@@ -55,7 +55,6 @@ module bn_tx_arb
     output logic held
 );
 
-  localparam int unsigned PEND_W = NEED_W + 2;
   localparam int unsigned NUM_CHAN = 3;
   // A first beat stays on the port this many cycles before another channel may replace it, and
   // is replaced at most once
@@ -69,13 +68,6 @@ module bn_tx_arb
     SRC_CPL = 2'd2,
     SRC_GEN = 2'd3
   } src_e;
-
-  // A take from the last two cycles may not show in the egress counters yet
-  typedef struct packed {
-    logic valid;
-    bn_class_e cls;
-    logic [NEED_W-1:0] data;
-  } take_rec_t;
 
   // Entry that a source would load into the output register
   typedef struct packed {
@@ -136,12 +128,9 @@ module bn_tx_arb
   logic out_valid_next;
   logic in_tlp_next;
 
-  // Credit bookkeeping
-  take_rec_t take_last;
-  logic [PEND_W-1:0] pend_hdr[3];
-  logic [PEND_W-1:0] pend_data[3];
-  logic [PEND_W-1:0] busy_hdr[3];
-  logic [PEND_W-1:0] busy_data[3];
+  // Credits of the first beat on show, per class
+  logic [NUM_CHAN-1:0] busy_hdr;
+  logic [NEED_W-1:0] busy_data[NUM_CHAN];
 
   // Nothing leaves while in reset, even in the first cycle of it
   assign link_l0   = !rst && (link == LINK_L0);
@@ -155,15 +144,13 @@ module bn_tx_arb
     return (src == SRC_GEN) ? 2'(SRC_CPL) : 2'(src);
   endfunction
 
-  function automatic logic hdr_fits(input logic [CRED_HDR_W-1:0] hdr_avail,
-                                    input logic [PEND_W-1:0] hdr_busy);
-    return {1'b0, hdr_avail} > (CRED_HDR_W + 1)'(hdr_busy);
+  function automatic logic hdr_fits(input logic [CRED_HDR_W-1:0] hdr_avail, input logic hdr_busy);
+    return hdr_avail > CRED_HDR_W'(hdr_busy);
   endfunction
 
   function automatic logic credits_fit(
       input logic [CRED_HDR_W-1:0] hdr_avail, input logic [CRED_DATA_W-1:0] data_avail,
-      input logic [PEND_W-1:0] hdr_busy, input logic [PEND_W-1:0] data_busy,
-      input logic [NEED_W-1:0] need);
+      input logic hdr_busy, input logic [NEED_W-1:0] data_busy, input logic [NEED_W-1:0] need);
     logic data_fit;
     data_fit = {1'b0, data_avail} >= (CRED_DATA_W + 1)'(data_busy) + (CRED_DATA_W + 1)'(need);
     return hdr_fits(hdr_avail, hdr_busy) && data_fit;
@@ -233,15 +220,12 @@ module bn_tx_arb
     end
   end
 
-  // Count a first beat on show as spent, because it can be taken in this cycle
+  // Count a first beat on show as spent, because it can be taken in this cycle. Every earlier
+  // take is already out of the egress counts, which bn_credit updates in the cycle after it.
   always_comb begin
-    for (int cls = 0; cls < 3; cls++) begin
-      busy_hdr[cls]  = pend_hdr[cls];
-      busy_data[cls] = pend_data[cls];
-      if (out_shown && !in_tlp && (src_class(out_src) == bn_class_e'(cls))) begin
-        busy_hdr[cls]  = pend_hdr[cls] + PEND_W'(1);
-        busy_data[cls] = pend_data[cls] + PEND_W'(out_need);
-      end
+    for (int cls = 0; cls < NUM_CHAN; cls++) begin
+      busy_hdr[cls]  = out_shown && !in_tlp && (src_class(out_src) == bn_class_e'(cls));
+      busy_data[cls] = busy_hdr[cls] ? out_need : '0;
     end
   end
 
@@ -406,25 +390,6 @@ module bn_tx_arb
   assign take = first_taken && out_sop;
   assign take_class = src_class(out_src);
   assign take_data = CRED_DATA_W'(out_need);
-
-  // Register the credits of this take and the last one per class, so none is spent twice
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      take_last <= '0;
-      for (int cls = 0; cls < 3; cls++) begin
-        pend_hdr[cls]  <= '0;
-        pend_data[cls] <= '0;
-      end
-    end else begin
-      take_last <= '{valid: take, cls: take_class, data: out_need};
-      for (int cls = 0; cls < 3; cls++) begin
-        pend_hdr[cls] <= PEND_W'(take && (take_class == bn_class_e'(cls))) +
-            PEND_W'(take_last.valid && (take_last.cls == bn_class_e'(cls)));
-        pend_data[cls] <= (take && (take_class == bn_class_e'(cls)) ? PEND_W'(out_need) : '0) +
-            (take_last.valid && (take_last.cls == bn_class_e'(cls)) ? PEND_W'(take_last.data) : '0);
-      end
-    end
-  end
 
   // Report what left and what is open to the holding buffers
   always_comb begin
