@@ -46,8 +46,8 @@ module bn_tx
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
   localparam int unsigned NEED_W = $clog2(MAX_PAYLOAD_BYTES / 16 + 1);
   localparam int unsigned NP_DEPTH = 4;
-  // Two header slots still pass one-beat TLPs at two in three cycles, above link rate
-  localparam int unsigned HOLD_HDR_DEPTH = 2;
+  // A header slot freed by a take is refilled a cycle later, so one-beat TLPs need three
+  localparam int unsigned HOLD_HDR_DEPTH = 3;
   localparam int unsigned NUM_SRC = 4;
 
   // Source order of the arbiter's ports
