@@ -1200,6 +1200,12 @@ Events on one tag that fall in one cycle are ranked in Requests that meet.
 A completion that does not fit is dropped whole without changing the tag and
 raises ERR_UNEXP_CPL at y.
 
+A completion is matched and checked for fit at its first beat, and it changes
+the tag at its last beat. A tag that leaves use between the two beats (by a
+timeout, a flush or a cancel) no longer takes the completion, which is then
+dropped as unexpected. A malformed completion (Classification, row 1) is
+dropped whole without changing the tag and raises only ERR_MALFORMED.
+
 Completion timeout and quarantine
 ---------------------------------
 
@@ -1562,13 +1568,13 @@ Requests that meet
        one tick of the timeout, as long as the tag ends exactly once
    * - A completion taken at y's receive port near a link-down flush of y,
        where *t* is the first cycle in which ``y_link_state`` shows down
-     - The completion reaches the tag table 3 cycles after its first beat
-       is taken, and the flush is in cycle *t* + 1. A completion taken in
-       cycle *t* - 3 or earlier is handled before the flush. One taken in
-       cycle *t* - 2 meets the flush and is taken first, as for a timeout.
-       One taken in cycle *t* - 1 or later is dropped as unexpected
-       (ERR_UNEXP_CPL at y), and the UR completion of the flush covers its
-       bytes
+     - The completion reaches the tag table 3 cycles after its last beat
+       is taken, and the flush is in cycle *t* + 1. A completion whose last
+       beat is taken in cycle *t* - 3 or earlier is handled before the flush.
+       One whose last beat is taken in cycle *t* - 2 meets the flush and is
+       taken first, as for a timeout. One whose last beat is taken in cycle
+       *t* - 1 or later is dropped as unexpected (ERR_UNEXP_CPL at y), and
+       the UR completion of the flush covers its bytes
    * - A timeout and a link-down flush of y on one tag, whether its read
        waits in y's transmit unit or is on the link
      - A tag that times out no later than the first cycle in which

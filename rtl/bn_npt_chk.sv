@@ -34,6 +34,10 @@ module bn_npt_chk
     input logic [REFUSE_CNT_W-1:0] refuse_count,
     input logic in_valid,
     input logic in_ready,
+    input logic in_eop,
+    input logic in_malformed,
+    input logic unexp_valid,
+    input logic entry_valid,
     input logic out_valid,
     input logic out_ready,
     input logic out_sop,
@@ -61,7 +65,7 @@ module bn_npt_chk
     input logic [HDR_W-1:0] timeout_hdr,
 
     // Buffer
-    input logic [LINE_CNT_W-1:0] claim,
+    input logic [LINE_CNT_W-1:0] open_lines,
     input logic [PTR_W-1:0] line_wp,
     input logic [PTR_W-1:0] line_rp,
     input logic [PTR_W-1:0] alloc_ptr,
@@ -126,11 +130,12 @@ module bn_npt_chk
     end
   end
 
-  // Line and header accounting
+  // Line and header accounting. The lines that an open completion has written still belong to
+  // its tag's reservation until its last beat.
   a_lines_total :
   assert property (@(posedge clk) disable iff (rst)
-      int'(free_lines) + int'(return_lines) + reserved_lines + int'(claim) +
-      int'(PTR_W'(line_wp - line_rp)) ==
+      int'(free_lines) + int'(return_lines) + reserved_lines + int'(PTR_W'(line_wp - line_rp)) -
+      int'(open_lines) ==
       int'(NUM_LINES));
 
   a_hdrs_total :
@@ -161,6 +166,12 @@ module bn_npt_chk
 
   a_end_busy :
   assert property (@(posedge clk) disable iff (rst) update_valid |-> state[update_tag] == STATE_BUSY);
+
+  // A malformed completion, marked at its last beat, changes no tag, raises no report of its
+  // own and writes no entry
+  a_malformed_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+      in_valid && in_eop && in_malformed |-> ##2 !update_valid && !unexp_valid ##1 !entry_valid);
 
   a_end_frees :
   assert property (@(posedge clk) disable iff (rst) update_valid && update_end |=> state[$past(
@@ -271,6 +282,10 @@ bind bn_npt bn_npt_chk #(
     .tx_sent_tag   (alloc.tx_sent_tag),
     .in_valid      (cpl_in.valid),
     .in_ready      (cpl_in.ready),
+    .in_eop        (cpl_in.eop),
+    .in_malformed  (cpl_in.meta.err_valid),
+    .unexp_valid   (unexp_valid),
+    .entry_valid   (hdr_wr_valid),
     .out_valid     (cpl_out.valid),
     .out_ready     (cpl_out.ready),
     .out_sop       (cpl_out.sop),
@@ -294,7 +309,7 @@ bind bn_npt bn_npt_chk #(
     .update_tag    (update_tag),
     .timeout_valid (timeout_valid),
     .timeout_hdr   (timeout_hdr),
-    .claim         (u_ingress.claim_q),
+    .open_lines    (u_ingress.count_q),
     .line_wp       (u_ingress.line_wp_q),
     .line_rp       (u_drain.line_rp_q),
     .alloc_ptr     (hdr_alloc_ptr),

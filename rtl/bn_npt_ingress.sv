@@ -76,6 +76,7 @@ module bn_npt_ingress
   logic                  s1_valid_q;
   logic                  s1_sop_q;
   logic                  s1_eop_q;
+  logic                  s1_bad_q;
   logic [  DW_CNT_W-1:0] s1_dw_q;
   logic [     HDR_W-1:0] s1_hdr_q;
   logic [     TAG_W-1:0] s1_tag_q;
@@ -91,6 +92,7 @@ module bn_npt_ingress
   logic                  s2_valid_q;
   logic                  s2_sop_q;
   logic                  s2_eop_q;
+  logic                  s2_bad_q;
   logic [  DW_CNT_W-1:0] s2_dw_q;
   logic [     HDR_W-1:0] s2_hdr_q;
   logic [     TAG_W-1:0] s2_tag_q;
@@ -112,11 +114,15 @@ module bn_npt_ingress
   logic                  s2_fits;
   logic                  s2_accept;
   logic                  s2_store;
+  logic                  s2_live;
+  logic                  s2_good;
+  logic                  s2_commit;
   logic [    BCNT_W-1:0] s2_new_bytes;
   logic [   ENTRY_W-1:0] s2_entry;
   logic                  bypass;
 
   // Current TLP
+  logic                  tlp_accept_q;
   logic                  tlp_store_q;
   logic [LINE_CNT_W-1:0] claim_q;
   logic [LINE_CNT_W-1:0] count_q;
@@ -124,6 +130,7 @@ module bn_npt_ingress
   logic                  store_now;
   logic [LINE_CNT_W-1:0] claim_now;
   logic [LINE_CNT_W-1:0] claim_after;
+  logic [LINE_CNT_W-1:0] count_before;
   logic [LINE_CNT_W-1:0] count_after;
   logic [   ENTRY_W-1:0] entry_now;
   logic                  beat_write;
@@ -160,6 +167,7 @@ module bn_npt_ingress
       s1_valid_q <= 1'b0;
       s1_sop_q <= 1'b0;
       s1_eop_q <= 1'b0;
+      s1_bad_q <= 1'b0;
       s1_dw_q <= '0;
       s1_hdr_q <= '0;
       s1_tag_q <= '0;
@@ -174,6 +182,7 @@ module bn_npt_ingress
       if (cpl_in.valid) begin
         s1_sop_q <= cpl_in.sop;
         s1_eop_q <= cpl_in.eop;
+        s1_bad_q <= cpl_in.meta.err_valid;
         s1_dw_q  <= cpl_in.dw_count;
         if (cpl_in.sop) begin
           s1_hdr_q <= cpl_in.hdr;
@@ -201,6 +210,7 @@ module bn_npt_ingress
       s2_valid_q <= 1'b0;
       s2_sop_q <= 1'b0;
       s2_eop_q <= 1'b0;
+      s2_bad_q <= 1'b0;
       s2_dw_q <= '0;
       s2_hdr_q <= '0;
       s2_tag_q <= '0;
@@ -219,6 +229,7 @@ module bn_npt_ingress
       if (s1_valid_q) begin
         s2_sop_q <= s1_sop_q;
         s2_eop_q <= s1_eop_q;
+        s2_bad_q <= s1_bad_q;
         s2_dw_q <= s1_dw_q;
         s2_hdr_q <= s1_hdr_q;
         s2_tag_q <= s1_tag_q;
@@ -243,7 +254,7 @@ module bn_npt_ingress
     end
   end
 
-  // Check the completion against what its tag still expects
+  // Check the first beat against what its tag still expects
   assign late_tag = s2_tag_q;
   assign s2_success = (cpl_status(s2_hdr_q) == CPL_SC);
   assign s2_match = s2_valid_q && s2_sop_q && s2_tag_ok_q && s2_busy_q && late_busy;
@@ -253,16 +264,25 @@ module bn_npt_ingress
   assign s2_store = s2_accept && !late_orphan;
   assign s2_new_bytes = s2_success ? s2_bytes_q - s2_carried_q : s2_bytes_q;
 
-  assign update_valid = s2_accept;
+  // Update the tag at the last beat, and only for a well-formed completion whose tag stayed
+  // in use since its first beat. The tag's fields in stage two are read again at every beat and
+  // cannot change while the tag waits for this completion.
+  assign s2_live = (s2_sop_q ? s2_accept : tlp_accept_q) && late_busy;
+  assign s2_good = s2_valid_q && s2_eop_q && !s2_bad_q;
+  assign store_now = s2_sop_q ? s2_store : tlp_store_q;
+  assign s2_commit = s2_good && s2_live && store_now && !late_orphan;
+
+  assign update_valid = s2_good && s2_live;
   assign update_end = !s2_success || (s2_new_bytes == '0);
   assign update_tag = s2_tag_q;
   assign update_bytes = s2_new_bytes;
-  assign update_lines = late_orphan ? s2_lines_left_q : s2_lines_left_q - s2_lines_q;
-  assign update_hdrs = late_orphan ? s2_hdrs_left_q : s2_hdrs_left_q - HDR_CNT_W'(1);
+  assign update_lines = s2_commit ? s2_lines_left_q - s2_lines_q : s2_lines_left_q;
+  assign update_hdrs = s2_commit ? s2_hdrs_left_q - HDR_CNT_W'(1) : s2_hdrs_left_q;
 
-  // Report every completion that is not stored, once per TLP. A completion that
-  // fits an orphaned tag is discarded silently, because its requester is gone.
-  assign unexp_valid = s2_valid_q && s2_sop_q && !s2_store && !(s2_accept && late_orphan);
+  // Report every well-formed completion that meets no tag in use, once per TLP. A completion
+  // that fits an orphaned tag is discarded silently, because its requester is gone. A
+  // malformed one is reported by the receive port alone.
+  assign unexp_valid = s2_good && !s2_live;
   assign unexp_hdr = s2_hdr_q;
 
   // Store the original requester ID and tag in the completion header
@@ -272,18 +292,21 @@ module bn_npt_ingress
         cpl_with_ids(s2_hdr_q, cpl_completer_id(s2_hdr_q), s2_req_id_q, s2_orig_tag_q) [95:0];
   end
 
-  // Claim lines per beat of a stored TLP
-  assign store_now = s2_sop_q ? s2_store : tlp_store_q;
+  // Write the beats into the tag's reservation, and the last one only with the entry
   assign claim_now = s2_sop_q ? (s2_store ? s2_lines_q : '0) : claim_q;
   assign entry_now = s2_sop_q ? s2_entry : entry_q;
-  assign beat_write = s2_valid_q && store_now && (s2_dw_q != '0) && (claim_now != '0);
+  assign beat_write = s2_valid_q && store_now && (s2_dw_q != '0) && (claim_now != '0) &&
+                      (!s2_eop_q || s2_commit);
   assign claim_after = claim_now - LINE_CNT_W'(beat_write);
-  assign count_after = (s2_sop_q ? '0 : count_q) + LINE_CNT_W'(beat_write);
-  assign entry_write = s2_valid_q && s2_eop_q && store_now;
-  assign claim_return = (s2_valid_q && s2_eop_q) ? claim_after : '0;
+  assign count_before = s2_sop_q ? '0 : count_q;
+  assign count_after = count_before + LINE_CNT_W'(beat_write);
+  assign entry_write = s2_commit;
+  assign claim_return = s2_commit ? claim_after : '0;
 
+  // Track the open TLP, and take back the lines of one that is dropped at its last beat
   always_ff @(posedge clk) begin
     if (rst) begin
+      tlp_accept_q <= 1'b0;
       tlp_store_q <= 1'b0;
       claim_q <= '0;
       count_q <= '0;
@@ -291,14 +314,21 @@ module bn_npt_ingress
       line_wp_q <= '0;
       alloc_ptr_q <= '0;
     end else if (s2_valid_q) begin
+      tlp_accept_q <= s2_live && !s2_eop_q;
       tlp_store_q <= store_now && !s2_eop_q;
       claim_q <= s2_eop_q ? '0 : claim_after;
-      count_q <= count_after;
+      count_q <= s2_eop_q ? '0 : count_after;
       if (s2_sop_q) begin
         entry_q <= s2_entry;
       end
-      line_wp_q   <= line_wp_q + PTR_W'(beat_write);
-      alloc_ptr_q <= alloc_ptr_q + PTR_W'(s2_store);
+      if (s2_eop_q && !s2_commit) begin
+        line_wp_q <= line_wp_q - PTR_W'(count_before);
+      end else begin
+        line_wp_q <= line_wp_q + PTR_W'(beat_write);
+      end
+      alloc_ptr_q <= alloc_ptr_q + PTR_W'(s2_commit);
+    end else begin
+      tlp_accept_q <= tlp_accept_q && late_busy;
     end
   end
 
@@ -346,6 +376,6 @@ module bn_npt_ingress
   assign hdr_wr_data = s3_entry_q;
   assign hdr_alloc_ptr = alloc_ptr_q;
   assign commit_ptr = commit_ptr_q;
-  assign busy = s1_valid_q || s2_valid_q || s3_hdr_valid_q || tlp_store_q;
+  assign busy = s1_valid_q || s2_valid_q || s3_hdr_valid_q || tlp_store_q || tlp_accept_q;
 
 endmodule

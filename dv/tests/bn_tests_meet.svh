@@ -328,10 +328,12 @@
 
   // A completion taken at side y's receive port at each offset from t - 4 to t + 1, where t
   // is the first cycle in which y's link shows down: the second half of a read, its first
-  // half, and the whole read in one completion whose second beat comes 7 cycles after its first
+  // half, and the whole read in one completion whose second beat comes 7 cycles after its first.
+  // A completion reaches the tag table with its last beat, so the offset is that of the last beat.
   localparam int MEET_SECOND_HALF = 0;
   localparam int MEET_FIRST_HALF = 1;
   localparam int MEET_WHOLE = 2;
+  localparam int MEET_WHOLE_LAST = 7;
 
   task test_meet_cpl_down();
     setup();
@@ -345,7 +347,7 @@
   endtask
 
   task cpl_down_round(int x, int d, int kind);
-    string what[3] = '{"second half", "first half", "two-beat whole completion"};
+    string what[3] = '{"second half", "first half", "last beat of a two-beat whole completion"};
     int y;
     bn_tlp request;
     bn_tlp original;
@@ -420,8 +422,8 @@
       env.ctrl[y].rx_beat_gap_min = 6;
       env.ctrl[y].rx_beat_gap_max = 6;
     end
-    link_slot = meet_cycle + 6;
-    cpl_slot = link_slot + d;
+    link_slot = meet_cycle + 6 + (kind == MEET_WHOLE ? MEET_WHOLE_LAST : 0);
+    cpl_slot = link_slot + d - (kind == MEET_WHOLE ? MEET_WHOLE_LAST : 0);
     while (meet_cycle <= link_slot || meet_cycle <= cpl_slot) begin
       if (meet_cycle == cpl_slot) env.ctrl[y].send(cpl);
       if (meet_cycle == link_slot) meet_link(y, LINK_DOWN);
