@@ -88,7 +88,8 @@ DV_ARGS_small_meet = $(DV_SKEW_AB)
 # The narrow build runs at DATA_W 128, where a write of the largest payload has 32 beats
 DV_CONFIGS += narrow
 DV_PARAMS_narrow := -GDATA_W=128 $(DV_FAST_TIMEOUT)
-DV_RUNS_narrow := posted:11:posted hold_late_header:66:hold_late_header
+DV_RUNS_narrow := posted:11:posted hold_late_header:66:hold_late_header \
+  review_malformed:83:review_cpl_malformed+review_cpl_overlong+review_cpl_split_malformed
 
 # The macro build sets SYNTHESIS, so the ordering data arrays run as tiled fakeregfile
 # macros, the completion buffer as fakeram macros and the clock gates as ICG cells, each
@@ -146,7 +147,8 @@ DV_RUNS_default += egress_bme_short:81:egress_bme_short requester_down_ready:82:
 # Design review cases at the transmit port and on the completion path
 DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_credit_window \
   review_malformed:83:review_cpl_malformed review_flush:84:review_flush_offsets \
-  review_orphan:85:review_orphan_late review_timeout:86:review_timeout_flush
+  review_orphan:85:review_orphan_late review_timeout:86:review_timeout_flush \
+  review_overlong:87:review_cpl_overlong review_split:88:review_cpl_split_malformed
 
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,

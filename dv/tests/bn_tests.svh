@@ -128,6 +128,8 @@ class bn_tests #(
       "review_tx_back_to_back": test_review_tx_back_to_back();
       "review_credit_window": test_review_credit_window();
       "review_cpl_malformed": test_review_cpl_malformed();
+      "review_cpl_overlong": test_review_cpl_overlong();
+      "review_cpl_split_malformed": test_review_cpl_split_malformed();
       "review_flush_offsets": test_review_flush_offsets();
       "review_orphan_late": test_review_orphan_late();
       "review_timeout_flush": test_review_timeout_flush();

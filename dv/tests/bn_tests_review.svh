@@ -202,6 +202,121 @@
     env.completer_on[1] = 1'b1;
   endtask
 
+  // Clear side B's error counters, hold its completer and watch side A's completion lengths
+  task malformed_start();
+    env.reg_write(1, REG_CNT_MALFORMED, 0);
+    env.reg_write(1, REG_CNT_UNEXP_CPL, 0);
+    env.drain();
+    env.completer_on[1] = 1'b0;
+    length_watch_on = 1'b1;
+    fork
+      watch_cpl_lengths(0);
+    join_none
+  endtask
+
+  // Hold one read of side A at side B's completer and cut its answer into completions of
+  // split bytes
+  task hold_read_at_b(logic [31:0] offset, int unsigned size, int unsigned split,
+                      ref bn_tlp parts[$]);
+    bn_tlp request;
+    int unsigned waited;
+    say($sformatf("side A reads %0d bytes through BAR2, side B's completer holds the read", size));
+    void'(env.read(0, BAR2 + off(offset), size, BAR_2));
+    waited = 0;
+    while (env.held_reads[1].size() == 0 && waited < 4000) begin
+      cycles(1, 1);
+      waited++;
+    end
+    env.check(env.held_reads[1].size() == 1, "the read left side B and is held by its completer");
+    parts.delete();
+    if (env.held_reads[1].size() == 0) return;
+    request = env.held_reads[1].pop_front();
+    env.completer_split[1] = split;
+    env.completion_parts(1, request, parts);
+    env.check(parts.size() == size / split, $sformatf(
+              "the read is answered by %0d completions (%0d made)", size / split, parts.size()));
+    foreach (parts[i])
+      env.check(hdr_len_dw(parts[i].hdr) == 10'(split / 4), $sformatf(
+                "completion %0d has %0d dwords", i, split / 4));
+  endtask
+
+  // Send side B a completion whose payload differs from its Length. Side B must drop it whole
+  // and report it as malformed, and nothing else.
+  function void send_malformed_at_b(bn_tlp cpl);
+    bn_pred pred;
+    say($sformatf("side B receives %s with %0d payload dwords", cpl.describe(), cpl.payload_dw()));
+    pred = new();
+    pred.ingress = 1;
+    pred.route = ROUTE_DROP;
+    pred.err_valid = 1'b1;
+    pred.err_kind = ERR_MALFORMED;
+    pred.request = cpl;
+    env.sb.add(pred);
+    env.ctrl[1].send(cpl);
+  endfunction
+
+  // Check that the read ended as if the malformed completion had never come
+  task malformed_outcome();
+    env.drain(4000);
+    length_watch_on = 1'b0;
+    cycles(2, 0);
+    env.check(bad_length_cpls == 0, $sformatf(
+              "no completion whose payload differs from its Length left side A (%0d did)",
+              bad_length_cpls));
+    env.check(env.sb.pending() == 0,
+              "the proper completions reached side A and the malformed one was reported");
+    void'(env.reg_read_expect(1, REG_CNT_MALFORMED, 1));
+    env.drain();
+    env.check(env.last_reg_value(1) == 1, $sformatf(
+              "CNT_MALFORMED of side B reads %0d, 1 expected", env.last_reg_value(1)));
+    void'(env.reg_read_expect(1, REG_CNT_UNEXP_CPL, 0));
+    env.drain();
+    env.check(env.last_reg_value(1) == 0, $sformatf(
+              "CNT_UNEXP_CPL of side B reads %0d, 0 expected", env.last_reg_value(1)));
+    env.completer_split[1] = 64;
+    env.completer_on[1] = 1'b1;
+  endtask
+
+  // A completion with 16 payload dwords more than its Length of 32 is malformed and dropped at
+  // side B. The proper completion that follows completes the read.
+  task test_review_cpl_overlong();
+    bn_tlp parts[$];
+    bn_tlp padded;
+    setup();
+    malformed_start();
+    hold_read_at_b(32'h7400, 128, 128, parts);
+    if (parts.size() != 1) return;
+    padded = parts[0].copy();
+    for (int k = 0; k < 64; k++) padded.payload.push_back(8'(k));
+    send_malformed_at_b(padded);
+    cycles(200, 1);
+    say("side B receives the proper completion");
+    void'(env.send(1, parts[0]));
+    malformed_outcome();
+  endtask
+
+  // A read answered in two completions, whose second one first comes with half its payload.
+  // The first completion is forwarded, the short one is dropped at side B, and the proper
+  // second one ends the read.
+  task test_review_cpl_split_malformed();
+    bn_tlp parts[$];
+    bn_tlp short_part;
+    setup();
+    malformed_start();
+    hold_read_at_b(32'h7800, 256, 128, parts);
+    if (parts.size() != 2) return;
+    say("side B receives the first completion");
+    void'(env.send(1, parts[0]));
+    cycles(200, 1);
+    short_part = parts[1].copy();
+    short_part.payload = short_part.payload[0:63];
+    send_malformed_at_b(short_part);
+    cycles(200, 1);
+    say("side B receives the proper second completion");
+    void'(env.send(1, parts[1]));
+    malformed_outcome();
+  endtask
+
   // Events of one round of the flush offset test, in side B's cycles and at side A's port
   int unsigned flush_cycle;
   int unsigned flush_take;
