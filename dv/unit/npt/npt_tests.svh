@@ -277,7 +277,11 @@ task automatic test_timeout_race();
   int race_serials[$];
   int key;
   int period;
+  int last_beat;
   begin_test("timeout_race");
+
+  // Aim the sweep at the last beat, where a completion changes its tag
+  last_beat = (16 + int'(DW_PER_BEAT) - 1) / int'(DW_PER_BEAT) - 1;
   period = 8;
   prescale_r = 24'(period);
   capture_mode = 1'b1;
@@ -304,9 +308,9 @@ task automatic test_timeout_race();
         read = make_read(16'h0088, 10'(delay), 64'h9000, 16, 4'hf, 4'hf);
         issue(read);
         serials.push_back(read.serial);
-        wait_cycles(delay);
+        wait_cycles(delay - last_beat);
         complete(read.serial, read.first_byte, 64, CPL_SC, 1'b0, -1, -1, 1'b0);
-        wait_cycles(int'(2 * AGE_TICKS + 2) * period);
+        wait_cycles(int'(2 * AGE_TICKS + 2) * period + last_beat);
         tag_owner.delete(read.bridge_tag);
       end
       wait_cycles(64);
