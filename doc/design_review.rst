@@ -678,3 +678,62 @@ specification only.
      - The flush starts in the cycle after the port first shows down, and
        the outcome is given for each offset (Requests that meet).
      - make test-top: meet_cpl_down
+
+Transmit port and completion path
+=================================
+
+A review of the transmit, tag and ordering units against the specification
+found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 28 20
+
+   * - Id
+     - Case
+     - Severity
+     - Rule
+     - Test or run
+   * - U-1
+     - One-dword writes wait at side B's posted ready. When it rises, they
+       leave in two of every three cycles, because a header slot freed by a
+       take is refilled a cycle later. The completion channel does the same.
+     - Throughput
+     - The posted and completion holding buffers of bn_tx have three header
+       slots, so one-beat TLPs of one channel leave every cycle.
+     - make test-top: review_tx_back_to_back
+   * - U-2
+     - A TLP whose credits fit exactly waits two more cycles after a take of
+       its class, because the arbiter counts the credits of the last two
+       takes again after the egress counts have taken them off.
+     - Throughput
+     - A candidate is checked against the egress counts and the first beat
+       on show alone.
+     - make test-top: review_credit_window. a_p_credits, a_np_credits,
+       a_cpl_credits
+   * - U-3
+     - A completion whose payload is shorter or longer than its Length
+       changes its tag at the first beat and is forwarded, so the requester
+       gets a malformed completion and the proper one is dropped as
+       unexpected.
+     - Data corruption
+     - A completion is matched at its first beat and changes its tag at its
+       last beat, only when it is well formed and its tag stayed in use. A
+       malformed one is dropped whole and raises only ERR_MALFORMED.
+     - make test-top: review_cpl_malformed, review_cpl_overlong,
+       review_cpl_split_malformed. a_malformed_dropped
+   * - U-4
+     - A completion of an orphaned read arrives after the tag timed out. One
+       rule discards every completion of an orphaned read, another drops a
+       completion that meets a quarantined tag as unexpected.
+     - Ambiguity
+     - Orphaned reads discards completions without a report only while the
+       tag is in use. A later one meets the quarantined tag as for any read.
+     - make test-top: review_orphan_late
+   * - U-5
+     - The transmit valids follow ``x_link_state`` in the same cycle, while
+       the specification said that every valid comes from a register.
+     - Ambiguity
+     - Transmit port names the link state as the only same-cycle input of
+       a valid.
+     - Not yet covered by a directed test

@@ -68,89 +68,97 @@ failed (plain build, seed 31). With the transmit arbiter withdrawing a first
 beat after any cycle in which its ready was low, the first check fired 109
 times in posted (default build, seed 11).
 
-===================== ================================================================================
-Test                  Checks
-===================== ================================================================================
-posted                Writes of every size through BAR2 and BAR4 both ways, random gaps, a 512-byte burst
-cross_4k              Requests crossing a 4 KB boundary are malformed and dropped
-perf                  Posted throughput and latency at link rate, clocks 0.5% apart, TX backpressure
-power                 Clock enable duty at 10% load, L1 permit after the last TLP, wake by a write and a doorbell
-regs                  Register reads, doorbells after data writes, masked doorbells, peer scratchpads
-reset_mid             Reset of each side under traffic and an access in the first cycle after release
-credits               Largest legal credit limits and a slow credit return
-xlat_vectors          Translated headers against vectors made with cocotbext-pcie
-window_end            Requests that end at or past a window's end
-rid_miss              Requester-ID table miss with the check on and off
-poison                Poisoned writes under both policies, poisoned register writes
-cfg_b2b               Table, limit and enable writes followed at once by traffic that uses them
-reads                 Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
-read_perf             512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
-tx_stall              512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
-tags_busy             Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
-rid_rewrite           Requester-ID table rewrite with IDO completions behind queued writes
-l1_reads              No L1 permit while a read of the side's hosts is outstanding
-link_down             Link down at side B with reads outstanding, traffic toward the down side, link return
-np_arrival            A read released at every offset around the send of the last posted write
-ido_held              IDO read and completion behind a write of their requester held at the TX port, table hit and miss
-ido_fill              One-dword writes of one requester fill the posted queue, then an IDO read, also with the clocks skewed
-split_down            Last part of a split completion after the requester's link went down, and a late completion after the original tag was reused
-down_owed             Link down with completions owed to a requester whose completion ready is low, then a new read
-cpl_timeout           Completion timeout on every tag, late completions dropped and counted, then normal reads
-read_leak             Failed and unaligned reads, then a burst that needs every tag and line
-peer_reads_full       Peer register reads from both hosts while both completion readies are low
-bme_clear             Bus master enable clear at the egress side, writes dropped and counted, internal operations delivered
-msix                  MSI-X coalescing, masked doorbells, a doorbell behind data writes
-l1_doorbell           A doorbell, a write and a completion at every offset of the controller's L1 entry
-idle_gaps             Idle gaps of 0 to 40 cycles between TLPs on every channel with clock gating
-cpl_timeout_reset     Reset value of CPL_TIMEOUT in the plain build
-stopped_clock         A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
-power_mixed           Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
-reset_first_cycle     Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
-reset_held_edge       One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period, then an idle reset of each side in which the P and NP readies of both sides rise in the same cycle after at least QUIET_CYCLES low cycles
-down_drain            Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
-l1_every_offset       A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
-reg_upper             One-dword reads of the upper dword of each register pair
-l1_peer_reset         L1 permit of one side while the other side is held in reset
-cpl_flush             Completions with data queued toward a side when its link goes down
-np_discard            Reads queued toward the other side when their requester's link goes down
-cpl_flush_short       Single-beat completions queued toward a side when its link goes down
-credit_tight          Single-beat TLPs back to back against a few header credits
-cpl_glitch            Link down for a few cycles in the middle of a completion
-cpl_glitch_short      Link down for one cycle in the middle of a completion
-gen_burst             Completions made by the bridge queued behind a low completion ready, then sent back to back
-rr_np_credit          A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
-cpl_gap_down          Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
-stopped_reset         A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
-stopped_handshake     A short reset of one side, the other side's clock stopped 0 to 15 of its edges later inside the held-reset handshake, a second whole reset of the first side during the stop, then the restart and clean traffic both ways, for each side (32 rounds, see below)
-refusal_window        Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
-refusal_window_ba     The same with the sides swapped, reads from B and A's link going down
-hold_late_header      A write admitted before a reset of the other side, its last beat after the hold and quiet period, then a second write, both ways, with resets of 1 and 48 to 80 cycles (also in the narrow build at DATA_W 128)
-timeout_at_port       Reads whose tags time out while they wait at the transmit port for its ready, then more reads, never two outstanding with one tag (default and small builds)
-egress_bme_held       Writes and reads held in the transmit unit by credits or by its ready when the bus master enable falls, credits returned 50 to 2,000 cycles later
-egress_bme_short      One round of egress_bme_held for writes and one for reads, with one request of four leaving before the enable falls and the credits back 50 cycles after it
-egress_requester_down A read and a peer register read held toward B when A's link goes down for 1,000 cycles, neither they nor their answers reach B's link or A (small build)
-requester_down_ready  Two reads of A wait at B's port for its NP ready when A's link goes down, and the ready returns while A is still down, so neither read leaves B
-cpl_held_l1           A completion held at the requester side's port by its ready, while the link goes to L1, for a peer scratchpad read and a forwarded read
-cpl_withdrawn_l1      A completion at A's port is withdrawn for a write from B and then waits off the port for its ready, with the permit low, and wake rises once the link goes to L1
-tx_ready_pulse        Each transmit channel's ready high one cycle in every 2 to 5, whatever valid, eight TLPs each
-ur_cpl_types          UR completions of MRdLk, configuration, IO and AtomicOp requests, their type and Byte Count
-ep_read               Reads received with EP set leave with EP clear, a poisoned write keeps it
-l1_hyst_raise         L1_HYST raised to 255 while the permit is high, the permit waits for the new count
-l1_peer_unclocked     Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
-reset_held_writes     Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
-meet_cpl_down         The first or second half of a read's completion, or the whole of it in two beats 7 cycles apart, taken at the far side's receive port in each cycle from t - 4 to t + 1 of that side's link-down flush, both ways (see below)
-meet_timeout_down     A read held at the transmit port or on the link, the link down from 2 cycles before its timeout cycle to 1 cycle after it, both ways
-meet_timeout_bme      A held read whose side's bus master enable falls 40 cycles before its timeout cycle to 1 cycle after it, one completion and the report only with the Completer Abort, both ways
-meet_timeout_discard  A held read whose requester's link goes down 40 cycles before its timeout cycle to that cycle, no completion and the report only when the timeout wins, both ways
-cfg_ports             RO and IDO enables clear at both sides, so forwarded requests leave with RO and IDO clear while completions keep them, a non-posted data credit limit of 0, a max payload code of 4096 bytes taken as 512, and writes and reads around a max payload size of 128 bytes and max read request sizes of 256 and 512 bytes, with their UR reports and counts
-bar_sizes             BAR2 and BAR4 at their smallest sizes at side A (4 KB BAR2 with a 3 KB limit, 4 KB segments) and at 256 MB at side B, with host address bits above the BAR set and requests at and past each limit and segment end (default, small and large builds)
-err_overflow          Five error events while the report ready is low: the first four are reported in order once it rises, and the fifth sets ERR_STATUS.OVERFLOW, is counted and requests the error vector. Reports and MSI-X requests stay unchanged while their readies are low, and ERR_STATUS and CNT_UR clear only as their access types allow
-np_order              An IDO read and an IDO completion of other requesters pass writes held at the transmit port, a plain read waits for the writes, and a later IDO read waits behind the plain read
-reg_bytes             Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
-drain_gapped          A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write is dropped and counted at the down side, and a_drain_bound checks the local containment bound, which the design exceeds (a known issue)
-tag_order             Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
-random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
-===================== ================================================================================
+========================== ================================================================================
+Test                       Checks
+========================== ================================================================================
+posted                     Writes of every size through BAR2 and BAR4 both ways, random gaps, a 512-byte burst
+cross_4k                   Requests crossing a 4 KB boundary are malformed and dropped
+perf                       Posted throughput and latency at link rate, clocks 0.5% apart, TX backpressure
+power                      Clock enable duty at 10% load, L1 permit after the last TLP, wake by a write and a doorbell
+regs                       Register reads, doorbells after data writes, masked doorbells, peer scratchpads
+reset_mid                  Reset of each side under traffic and an access in the first cycle after release
+credits                    Largest legal credit limits and a slow credit return
+xlat_vectors               Translated headers against vectors made with cocotbext-pcie
+window_end                 Requests that end at or past a window's end
+rid_miss                   Requester-ID table miss with the check on and off
+poison                     Poisoned writes under both policies, poisoned register writes
+cfg_b2b                    Table, limit and enable writes followed at once by traffic that uses them
+reads                      Reads of every size split at 64 bytes, zero-length reads after writes, mixed traffic
+read_perf                  512-byte reads at 1.5 us completer latency reach 90% of the link's completion rate
+tx_stall                   512 and 256-byte writes and unsplit 512-byte reads both ways with the P and Cpl transmit readies at 25%, and stalls inside TLPs seen on both streams of both sides
+tags_busy                  Every tag in use, then a 300-write burst that passes the waiting reads, IDO and plain reads
+rid_rewrite                Requester-ID table rewrite with IDO completions behind queued writes
+l1_reads                   No L1 permit while a read of the side's hosts is outstanding
+link_down                  Link down at side B with reads outstanding, traffic toward the down side, link return
+np_arrival                 A read released at every offset around the send of the last posted write
+ido_held                   IDO read and completion behind a write of their requester held at the TX port, table hit and miss
+ido_fill                   One-dword writes of one requester fill the posted queue, then an IDO read, also with the clocks skewed
+split_down                 Last part of a split completion after the requester's link went down, and a late completion after the original tag was reused
+down_owed                  Link down with completions owed to a requester whose completion ready is low, then a new read
+cpl_timeout                Completion timeout on every tag, late completions dropped and counted, then normal reads
+read_leak                  Failed and unaligned reads, then a burst that needs every tag and line
+peer_reads_full            Peer register reads from both hosts while both completion readies are low
+bme_clear                  Bus master enable clear at the egress side, writes dropped and counted, internal operations delivered
+msix                       MSI-X coalescing, masked doorbells, a doorbell behind data writes
+l1_doorbell                A doorbell, a write and a completion at every offset of the controller's L1 entry
+idle_gaps                  Idle gaps of 0 to 40 cycles between TLPs on every channel with clock gating
+cpl_timeout_reset          Reset value of CPL_TIMEOUT in the plain build
+stopped_clock              A side held in reset with its clock stopped, from power-up and in mid-traffic, with and without an edge after the reset, then clean traffic both ways
+power_mixed                Clock enable duty at 10% load both ways with 256-byte writes and 512-byte reads mixed, and the L1 permit after the last TLP
+reset_first_cycle          Reset of A, B or both with multi-beat TLPs in flight both ways, then a write, read or BAR0 read in the first cycle after the reset
+reset_held_edge            One-dword writes taken every cycle across a held reset of the crossing, its release and the quiet period, then an idle reset of each side in which the P and NP readies of both sides rise in the same cycle after at least QUIET_CYCLES low cycles
+down_drain                 Link down with reads outstanding and queued and writes queued toward the down side, timing the delivery of owed completions
+l1_every_offset            A doorbell, a write and a completion toward a side at every cycle offset 0 to 48 of its L1 entry
+reg_upper                  One-dword reads of the upper dword of each register pair
+l1_peer_reset              L1 permit of one side while the other side is held in reset
+cpl_flush                  Completions with data queued toward a side when its link goes down
+np_discard                 Reads queued toward the other side when their requester's link goes down
+cpl_flush_short            Single-beat completions queued toward a side when its link goes down
+credit_tight               Single-beat TLPs back to back against a few header credits
+cpl_glitch                 Link down for a few cycles in the middle of a completion
+cpl_glitch_short           Link down for one cycle in the middle of a completion
+gen_burst                  Completions made by the bridge queued behind a low completion ready, then sent back to back
+rr_np_credit               A read with the last non-posted header credit against a stream of one-beat writes, at most one write starting once the read is ready to start
+cpl_gap_down               Link down for one cycle in the middle of a completion, under completion backpressure and with writes in flight, 48 rounds
+stopped_reset              A side's clock stopped between TLPs or inside one, under traffic both ways, for the whole of a reset of the other side, for each side, then the restart, what is lost or kept, and clean traffic both ways
+stopped_handshake          A short reset of one side, the other side's clock stopped 0 to 15 of its edges later inside the held-reset handshake, a second whole reset of the first side during the stop, then the restart and clean traffic both ways, for each side (32 rounds, see below)
+refusal_window             Reads from A fill the NP queue toward B and wait at A, B's NP ready rises for 2 to 5 cycles and B's link goes down 0 to 11 cycles later, with A's completion ready low, 24 rounds (see below)
+refusal_window_ba          The same with the sides swapped, reads from B and A's link going down
+hold_late_header           A write admitted before a reset of the other side, its last beat after the hold and quiet period, then a second write, both ways, with resets of 1 and 48 to 80 cycles (also in the narrow build at DATA_W 128)
+timeout_at_port            Reads whose tags time out while they wait at the transmit port for its ready, then more reads, never two outstanding with one tag (default and small builds)
+egress_bme_held            Writes and reads held in the transmit unit by credits or by its ready when the bus master enable falls, credits returned 50 to 2,000 cycles later
+egress_bme_short           One round of egress_bme_held for writes and one for reads, with one request of four leaving before the enable falls and the credits back 50 cycles after it
+egress_requester_down      A read and a peer register read held toward B when A's link goes down for 1,000 cycles, neither they nor their answers reach B's link or A (small build)
+requester_down_ready       Two reads of A wait at B's port for its NP ready when A's link goes down, and the ready returns while A is still down, so neither read leaves B
+cpl_held_l1                A completion held at the requester side's port by its ready, while the link goes to L1, for a peer scratchpad read and a forwarded read
+cpl_withdrawn_l1           A completion at A's port is withdrawn for a write from B and then waits off the port for its ready, with the permit low, and wake rises once the link goes to L1
+tx_ready_pulse             Each transmit channel's ready high one cycle in every 2 to 5, whatever valid, eight TLPs each
+ur_cpl_types               UR completions of MRdLk, configuration, IO and AtomicOp requests, their type and Byte Count
+ep_read                    Reads received with EP set leave with EP clear, a poisoned write keeps it
+l1_hyst_raise              L1_HYST raised to 255 while the permit is high, the permit waits for the new count
+l1_peer_unclocked          Power-up with one side's clock stopped and its reset held, from random flop states, the other side idle permits L1
+reset_held_writes          Writes of A held complete in B's transmit unit by credits or by the ready while A is reset, then a new write and an IDO read, delivered or discarded whole and never reordered
+meet_cpl_down              The first or second half of a read's completion, or the whole of it in two beats 7 cycles apart, taken at the far side's receive port in each cycle from t - 4 to t + 1 of that side's link-down flush, both ways (see below)
+meet_timeout_down          A read held at the transmit port or on the link, the link down from 2 cycles before its timeout cycle to 1 cycle after it, both ways
+meet_timeout_bme           A held read whose side's bus master enable falls 40 cycles before its timeout cycle to 1 cycle after it, one completion and the report only with the Completer Abort, both ways
+meet_timeout_discard       A held read whose requester's link goes down 40 cycles before its timeout cycle to that cycle, no completion and the report only when the timeout wins, both ways
+cfg_ports                  RO and IDO enables clear at both sides, so forwarded requests leave with RO and IDO clear while completions keep them, a non-posted data credit limit of 0, a max payload code of 4096 bytes taken as 512, and writes and reads around a max payload size of 128 bytes and max read request sizes of 256 and 512 bytes, with their UR reports and counts
+bar_sizes                  BAR2 and BAR4 at their smallest sizes at side A (4 KB BAR2 with a 3 KB limit, 4 KB segments) and at 256 MB at side B, with host address bits above the BAR set and requests at and past each limit and segment end (default, small and large builds)
+err_overflow               Five error events while the report ready is low: the first four are reported in order once it rises, and the fifth sets ERR_STATUS.OVERFLOW, is counted and requests the error vector. Reports and MSI-X requests stay unchanged while their readies are low, and ERR_STATUS and CNT_UR clear only as their access types allow
+np_order                   An IDO read and an IDO completion of other requesters pass writes held at the transmit port, a plain read waits for the writes, and a later IDO read waits behind the plain read
+reg_bytes                  Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
+drain_gapped               A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write is dropped and counted at the down side, and a_drain_bound checks the local containment bound, which the design exceeds (a known issue)
+tag_order                  Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
+review_tx_back_to_back     Six one-dword writes queued at side B behind a low posted ready leave in consecutive cycles once it rises
+review_credit_window       Two 128-byte writes whose data credits fit exactly leave in consecutive cycles, as with credits to spare
+review_cpl_malformed       A completion with Length 32 and 16 payload dwords is dropped with ERR_MALFORMED and no other report, and the proper completion then completes the read (default and narrow builds)
+review_cpl_overlong        A completion whose payload runs past its Length is dropped the same way (default and narrow builds)
+review_cpl_split_malformed A read completed in two parts, the second short, keeps the first part's bytes and is completed by the proper second part (default and narrow builds)
+review_flush_offsets       Completions taken from the flush cycle to 8 cycles before it, delivered or dropped as unexpected with the flush's UR as Requests that meet gives
+review_orphan_late         A completion of an orphaned read that arrives after its tag timed out is dropped as unexpected with ERR_UNEXP_CPL, and nothing reaches the requester
+review_timeout_flush       48 reads held at the NP port whose timeout meets a link down or a bus master enable refusal, each with exactly one completion and the report only with the Completer Abort
+random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
+========================== ================================================================================
 
 The small, large and plain builds also run posted, cross_4k, window_end,
 rid_miss and cfg_b2b, and small and large repeat the tag tests and the
