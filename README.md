@@ -240,6 +240,19 @@ not passed on every unit and the top-level netlist misses hold before placement.
 - Refusal slots: bn_ord counts the non-posted slots that refusals hold, and bn_npt_drain counts
   its queued refusals. The two counts agree because both units see the same requester-down
   signal in the same clock. bn_top_chk compares them in simulation only.
+- Suspected, not confirmed by a test: a held read dropped in the cycle its tag is freed would
+  cancel the tag a cycle late, because bn_tx reads the dead mark of its holding buffer one cycle
+  after the tag state, and no path to that case was found. A read of x can still be taken in
+  the first cycle in which y sees x down, because the kill mark is registered, which the ports
+  cannot show.
+- After a cancel, bn_tx keeps a withdrawn channel passed over until its ready rises. The
+  specification's Transmit port can be read either way on this point.
+- bn_ord_wr_cpl finds the lowest matching requester-ID entry with a 64-deep priority chain in
+  one cycle, where bn_npt_tags uses a log-depth prefix for the same job. The top synthesis meets
+  setup with it, but it is the deepest logic of the write half.
+- Some header fields are written by bit position rather than by name (the RO, IDO and EP bits
+  in bn_tx, the attribute bits in bn_tx_gen and bn_npt_tags, and the completion entry layout of
+  bn_npt).
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
 - Flops: the full-size netlist holds 63,114 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
