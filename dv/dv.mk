@@ -154,6 +154,10 @@ DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_
 DV_RUNS_default += rules:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
 DV_RUNS_default += drain_gapped:94:drain_gapped
 
+# Classification of malformed and locked completions, the requester-ID table, register reset
+# values and the beat and ready rules of both ports
+DV_RUNS_default += rules_port:95:malformed_kinds+cpl_lock_poison+rid_lowest+tx_beats+rx_ready_hold+table_hold+reset_values
+
 # One random seed with the knobs at their edges, the clocks at 455 and 360 MHz
 DV_RUNS_default += random_edge:4021:random
 DV_ARGS_random_edge := +RANDOM_STRESS +RANDOM_STOP_CLOCK +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.778

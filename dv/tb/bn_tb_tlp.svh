@@ -12,6 +12,9 @@ class bn_tlp;
   int unsigned enter_stall;
   int unsigned p_index;
 
+  // Receive channel chosen by a test, or -1 for the channel of the type
+  int channel;
+
   static int unsigned next_serial = 0;
 
   function new();
@@ -19,6 +22,7 @@ class bn_tlp;
     bar = BAR_NONE;
     t_release = 0;
     p_index = 0;
+    channel = -1;
     serial = next_serial;
     next_serial++;
   endfunction
@@ -46,6 +50,7 @@ class bn_tlp;
   endfunction
 
   function bn_class_e cls();
+    if (channel >= 0) return bn_class_e'(channel);
     if (is_cpl()) return CLS_CPL;
     if (hdr_type(hdr) [4:3] == TYPE_MSG_HI) return CLS_P;
     if (hdr_type(hdr) == TYPE_MEM && hdr_has_data(hdr)) return CLS_P;

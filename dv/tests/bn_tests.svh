@@ -138,6 +138,13 @@ class bn_tests #(
       "reg_bytes": test_reg_bytes();
       "tag_order": test_tag_order();
       "drain_gapped": test_drain_gapped();
+      "malformed_kinds": test_malformed_kinds();
+      "cpl_lock_poison": test_cpl_lock_poison();
+      "rid_lowest": test_rid_lowest();
+      "reset_values": test_reset_values();
+      "tx_beats": test_tx_beats();
+      "rx_ready_hold": test_rx_ready_hold();
+      "table_hold": test_table_hold();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -155,5 +162,6 @@ class bn_tests #(
   `include "bn_tests_meet.svh"
   `include "bn_tests_review.svh"
   `include "bn_tests_gaps.svh"
+  `include "bn_tests_rules.svh"
   `include "bn_random.svh"
 endclass
