@@ -150,11 +150,12 @@ reg_bytes             Byte enables of scratchpad, CTRL and DB_STATUS writes, res
 drain_gapped          A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write is dropped and counted at the down side, and a_drain_bound checks the local containment bound, which the design exceeds (a known issue)
 tag_order             Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
 malformed_kinds       At each side, writes, reads and register accesses on a channel other than their own, configuration, IO, message and AtomicOp requests on the wrong channel, an undefined type on the Cpl channel, and completions on P and NP or with a 4DW header. Each is dropped with ERR_MALFORMED carrying the header as received and counted in CNT_MALFORMED, no TLP leaves either side and no other counter moves. A 4DW copy of a held read's completion leaves the read to its proper completion
-cpl_lock_poison       A CplDLk and a CplLk with the tag of a held read are dropped with ERR_UNEXP_CPL and leave the read to its proper completion. A poisoned CplD leaves with EP set and a poisoned UR Cpl with EP clear, and neither raises an error, both ways
+cpl_lock_poison       A CplDLk and a CplLk with the tag of a held read are dropped with ERR_UNEXP_CPL and leave the read to its proper completion, and a CplDLk with a 4DW header is malformed. A poisoned CplD leaves with EP set and a poisoned UR Cpl with EP clear, and neither raises an error, both ways
 rid_lowest            One requester in three entries of the requester-ID table. The hit index is not visible at the ports, so the test checks what it orders. An IDO read of every other requester in the table passes the requester's writes held at the transmit port, and the requester's own IDO read waits for them, both ways
 reset_values          Every register and table entry set away from its reset value, one event of each counter, ERR_STATUS.OVERFLOW set and four reports queued, then a reset of that side alone and a read of every register as the reset ends, against the register table. The other side keeps its scratchpads and no queued report survives, for each side
 tx_beats              Writes of 5, 300 and 512 bytes, reads, unsplit completions, UR completions and register reads both ways with every transmit ready high one cycle in 2, 3 or 5. Every beat but the last is full, a TLP without payload is one beat of 0 dwords, and a presented beat stays unchanged until it is taken
 rx_ready_hold         512-byte writes with idle cycles between their beats until the posted queue is full, and unsplit 512-byte completions sent the same way while the requester's completion ready is low, both ways. Each receive ready stays high from the first to the last beat of its TLP
+rx_ready_other        The NP and Cpl receive readies while 512-byte writes with idle cycles between their beats fill the posted queue. They stay high between writes, and inside a write, where the design holds them low although their queues have room (a known issue)
 table_hold            Writes of one and two dwords to CTRL, the BAR2 registers and the first and last entries of both tables hold all three receive readies low from the cycle after the take for 1 to 16 cycles (6 measured), at each side. Writes to six other registers leave the readies high
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
@@ -171,7 +172,7 @@ assertion checks the local containment bound at those depths. It runs with
 failure does not fail the target.
 
 The beat rules of tx_beats and the ready rule of rx_ready_hold are checked by
-monitors of both ports that run through all seven tests of the rules_port run
+monitors of both ports that run through all eight tests of the rules_port run
 (default build). The saturation of the counters at 0xFFFFFFFF is not tested.
 Any write to a counter clears it, so a test cannot preset one near the top, and
 reaching the top takes 2^32 events, about 4.3 billion TLPs, far more than a

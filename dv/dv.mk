@@ -156,7 +156,7 @@ DV_RUNS_default += drain_gapped:94:drain_gapped
 
 # Classification of malformed and locked completions, the requester-ID table, register reset
 # values and the beat and ready rules of both ports
-DV_RUNS_default += rules_port:95:malformed_kinds+cpl_lock_poison+rid_lowest+tx_beats+rx_ready_hold+table_hold+reset_values
+DV_RUNS_default += rules_port:95:malformed_kinds+cpl_lock_poison+rid_lowest+tx_beats+rx_ready_hold+rx_ready_other+table_hold+reset_values
 
 # One random seed with the knobs at their edges, the clocks at 455 and 360 MHz
 DV_RUNS_default += random_edge:4021:random

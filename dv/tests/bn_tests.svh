@@ -144,6 +144,7 @@ class bn_tests #(
       "reset_values": test_reset_values();
       "tx_beats": test_tx_beats();
       "rx_ready_hold": test_rx_ready_hold();
+      "rx_ready_other": test_rx_ready_other();
       "table_hold": test_table_hold();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});

@@ -486,6 +486,13 @@
       tlp.hdr[28:24] = TYPE_CPL_LK;
       locked.push_back(tlp);
       foreach (locked[i]) void'(rules_drop(x, locked[i], ERR_UNEXP_CPL));
+
+      // A CplDLk with a 4DW header fails row 1 first
+      say("and a CplDLk with a 4DW header and the same tag");
+      tlp = locked[0].copy();
+      rules_make_4dw(tlp);
+      locked.push_back(tlp);
+      void'(rules_drop(x, tlp, ERR_MALFORMED));
       cycles(100, x);
       say("then the first read's proper completion");
       void'(env.send(x, parts[0]));
@@ -521,16 +528,19 @@
         env.check(hdr_type(hdr) == TYPE_CPL && !hdr_has_data(hdr) && cpl_status(hdr) == CPL_UR
                   && !hdr_ep(hdr), $sformatf("the poisoned UR Cpl left with EP clear (%032x)", hdr));
       end
-      env.check(gap_reports[x].size() == 2 && gap_reports[y].size() == 0, $sformatf(
-                "two reports at side %0d and none at side %0d (%0d, %0d)", x, y,
+      env.check(gap_reports[x].size() == 3 && gap_reports[y].size() == 0, $sformatf(
+                "three reports at side %0d and none at side %0d (%0d, %0d)", x, y,
                 gap_reports[x].size(), gap_reports[y].size()));
-      for (int i = 0; i < gap_reports[x].size() && i < 2; i++)
-      env.check(gap_reports[x][i].kind == ERR_UNEXP_CPL && gap_reports[x][i].hdr == locked[i].hdr,
-                $sformatf("report %0d is ERR_UNEXP_CPL with the locked completion as received (type %0d, %032x)",
-                          i, gap_reports[x][i].kind, gap_reports[x][i].hdr));
+      for (int i = 0; i < gap_reports[x].size() && i < 3; i++)
+      env.check(gap_reports[x][i].kind == (i < 2 ? ERR_UNEXP_CPL : ERR_MALFORMED)
+                && gap_reports[x][i].hdr == locked[i].hdr, $sformatf(
+                "report %0d is %s with the locked completion as received (type %0d, %032x)", i,
+                i < 2 ? "ERR_UNEXP_CPL" : "ERR_MALFORMED", gap_reports[x][i].kind,
+                gap_reports[x][i].hdr));
 
-      // Only CNT_UNEXP_CPL counts, poisoned completions raise nothing
+      // Only CNT_UNEXP_CPL and CNT_MALFORMED count, poisoned completions raise nothing
       counts = '{default: 0};
+      counts[1] = 1;
       counts[4] = 2;
       rules_expect_counts(x, counts);
       rules_expect_counts(y, zero);
@@ -916,6 +926,66 @@
               rules_rx_idle_inside[1]));
     rules_watch_end();
     env.check(env.sb.pending() == 0, "every TLP sent with gaps between beats matched the model");
+  endtask
+
+  // NP and Cpl readies of side x while 512-byte writes fill the posted queue toward the other
+  // side, counted apart inside a write (first beat taken, last beat not yet) and between writes
+  task test_rx_ready_other();
+    int unsigned between_low[2];
+    int unsigned inside_low[2];
+    int unsigned p_low[2];
+    int unsigned inside_cycles[2];
+    bit in_write;
+    int y;
+    setup(1'b0);
+    rules_watch_begin();
+    for (int x = 0; x < 2; x++) begin
+      y = 1 - x;
+      say($sformatf("side %0d: twelve 512-byte writes with 0 to 4 idle cycles between beats, side %0d's posted ready low",
+                    x, y));
+      env.ctrl[x].rx_beat_gap_min = 0;
+      env.ctrl[x].rx_beat_gap_max = 4;
+      env.ctrl[y].tx_ready_pct[0] = 0;
+      for (int k = 0; k < 12; k++)
+      void'(env.write(x, BAR2 + off(32'hc000 + 512 * k), 512, BAR_2, 860 + 12 * x + k));
+
+      // Sample the readies of every cycle, and whether a write is in progress
+      between_low[x] = 0;
+      inside_low[x] = 0;
+      p_low[x] = 0;
+      inside_cycles[x] = 0;
+      in_write = 1'b0;
+      for (int i = 0; i < 600; i++) begin
+        @(posedge env.ctrl[x].vif.clk);
+        if (!env.ctrl[x].vif.rx_p_ready) p_low[x]++;
+        if (in_write) inside_cycles[x]++;
+        if (!env.ctrl[x].vif.rx_np_ready || !env.ctrl[x].vif.rx_cpl_ready) begin
+          if (in_write) inside_low[x]++;
+          else between_low[x]++;
+        end
+        if (env.ctrl[x].vif.rx_p_valid && env.ctrl[x].vif.rx_p_ready) begin
+          if (env.ctrl[x].vif.rx_sop && !env.ctrl[x].vif.rx_eop) in_write = 1'b1;
+          else if (env.ctrl[x].vif.rx_eop) in_write = 1'b0;
+        end
+      end
+      say($sformatf("side %0d: posted ready low in %0d cycles, %0d cycles inside writes, NP or Cpl low in %0d cycles inside and %0d between",
+                    x, p_low[x], inside_cycles[x], inside_low[x], between_low[x]));
+      env.ctrl[y].tx_ready_pct[0] = 100;
+      env.ctrl[x].rx_beat_gap_max = 0;
+      env.drain();
+    end
+
+    // Check both sides
+    for (int x = 0; x < 2; x++) begin
+      env.check(p_low[x] > 0 && between_low[x] == 0, $sformatf(
+                "side %0d's NP and Cpl readies stayed high between writes while the posted queue was full (%0d cycles low)",
+                x, between_low[x]));
+      env.check(inside_cycles[x] > 0 && inside_low[x] == 0, $sformatf(
+                "side %0d's NP and Cpl readies stayed high inside writes, their queues having room (%0d of %0d cycles low)",
+                x, inside_low[x], inside_cycles[x]));
+    end
+    rules_watch_end();
+    env.check(env.sb.pending() == 0, "every write of the ready test matched the model");
   endtask
 
   function bit rules_readies_high(int s);
