@@ -121,7 +121,7 @@
       end
       first_wait = (valids != 0 && sop) ? (same ? first_wait + 1 : 1) : 0;
 
-      // Shape of every beat taken
+      // Check the shape of every beat taken
       if ((valids & readies) != 0) begin
         if (!eop) begin
           rules_tx_full[s]++;
@@ -342,7 +342,7 @@
       vectors = env.vector_count(x, VEC_ERR);
       bad.delete();
 
-      // Memory and register requests on a channel other than their own
+      // Send memory and register requests on a channel other than their own
       say($sformatf("side %0d: writes and reads on the wrong channel, one write of 8 beats", x));
       bad.push_back(rules_on(make_write(BAR2 + off(32'h3000), 64, BAR_2, 700 + x), CLS_NP));
       bad.push_back(rules_on(make_write(BAR2 + off(32'h3200), 512, BAR_2, 710 + x), CLS_NP));
@@ -355,7 +355,7 @@
       bad.push_back(rules_on(tlp, CLS_NP));
       bad.push_back(rules_on(make_read(x, BAR0 + off(int'(REG_SPAD) + 4), 4, BAR_0), CLS_CPL));
 
-      // Other request types on a channel other than their own
+      // Send other request types on a channel other than their own
       say($sformatf("side %0d: configuration, IO, message and AtomicOp requests on the wrong channel",
                     x));
       bad.push_back(rules_on(make_other(x, FMT_3DW_ND, TYPE_CFG0, 1, 4'h1, 4'h0, 32'h0200_0010,
@@ -366,12 +366,12 @@
       bad.push_back(rules_on(make_other(x, FMT_3DW_D, TYPE_FETCH_ADD, 1, 4'h0, 4'h0,
                                         32'(BAR2) + 32'h3900, BAR_2), CLS_CPL));
 
-      // A type the bridge does not know, on the Cpl channel
+      // Send a type the bridge does not know on the Cpl channel
       say($sformatf("side %0d: an undefined type on the Cpl channel", x));
       bad.push_back(rules_on(make_other(x, FMT_3DW_ND, RULES_TYPE_UNDEFINED, 1, 4'hf, 4'h0,
                                         32'(BAR2) + 32'h3a00, BAR_2), CLS_CPL));
 
-      // Completions on P and NP, and completions with a 4DW header
+      // Send completions on P and NP, and completions with a 4DW header
       say($sformatf("side %0d: completions on P and NP, and with a 4DW header", x));
       bad.push_back(rules_on(rules_cpl(x, 1'b1, CPL_SC, 10'h03a, 1'b0), CLS_P));
       bad.push_back(rules_on(rules_cpl(x, 1'b0, CPL_UR, 10'h03b, 1'b0), CLS_NP));
@@ -381,7 +381,7 @@
       gap_settle(x);
       cycles(50, x);
 
-      // Nothing left either side, one report each, no other report
+      // Check that nothing left either side and that each TLP was reported once
       moved = 0;
       for (int s = 0; s < 2; s++) for (int c = 0; c < 3; c++) moved += env.ctrl[s].tx_first[c] - out_before[s][c];
       env.check(moved == 0, $sformatf("no TLP left either side for the %0d malformed TLPs (%0d did)",
@@ -398,7 +398,7 @@
       env.check(env.vector_count(x, VEC_ERR) > vectors, $sformatf(
                 "side %0d requested the error vector", x));
 
-      // Counters, ERR_STATUS and the scratchpad that the wrong-channel write named
+      // Read the counters, ERR_STATUS and the scratchpad that the wrong-channel write named
       counts = '{default: 0};
       counts[1] = bad.size();
       rules_expect_counts(x, counts);
@@ -406,7 +406,7 @@
       void'(env.reg_read(x, REG_SPAD + 13'd4));
       env.drain();
 
-      // A completion with a 4DW header and the tag of a read that waits, then the proper one
+      // Send a 4DW copy of a held read's completion, then the proper one
       say($sformatf("side %0d: a 4DW copy of the completion of a held read, then the proper one",
                     x));
       env.completer_on[x] = 1'b0;
@@ -430,7 +430,7 @@
       counts[1] = bad.size() + 1;
       rules_expect_counts(x, counts);
 
-      // Traffic both ways still flows
+      // Send traffic both ways, which still flows
       void'(env.write(x, BAR2 + off(32'h3e00), 512, BAR_2, 740 + x));
       void'(env.read(x, BAR2 + off(32'h3f00), 128, BAR_2));
       void'(env.write(y, seg_address(y, 1, 32'h600), 256, BAR_4, 750 + x));
@@ -463,7 +463,7 @@
       env.drain();
       gap_watch_start();
 
-      // Three reads of side y held at side x's completer, each answered by one completion
+      // Hold three reads of side y at side x's completer, each answered by one completion
       say($sformatf("three 128-byte reads from side %0d held at side %0d's completer", y, x));
       env.completer_on[x] = 1'b0;
       env.completer_split[x] = 4096;
@@ -474,7 +474,7 @@
       env.held_reads[x].delete();
       first = gap_first[y][2].size();
 
-      // CplDLk and CplLk with the first read's tag, then its proper completion
+      // Send a CplDLk and a CplLk with the first read's tag
       say($sformatf("side %0d receives a CplDLk and a UR CplLk with the first read's tag", x));
       parts.delete();
       env.completion_parts(x, held[0], parts);
@@ -487,7 +487,7 @@
       locked.push_back(tlp);
       foreach (locked[i]) void'(rules_drop(x, locked[i], ERR_UNEXP_CPL));
 
-      // A CplDLk with a 4DW header fails row 1 first
+      // Send a CplDLk with a 4DW header, which fails row 1 first, then the proper completion
       say("and a CplDLk with a 4DW header and the same tag");
       tlp = locked[0].copy();
       rules_make_4dw(tlp);
@@ -497,7 +497,7 @@
       say("then the first read's proper completion");
       void'(env.send(x, parts[0]));
 
-      // A poisoned CplD for the second read and a poisoned UR Cpl for the third
+      // Answer the second read with a poisoned CplD and the third with a poisoned UR Cpl
       say("a poisoned CplD answers the second read and a poisoned UR Cpl the third");
       parts.delete();
       env.completion_parts(x, held[1], parts);
@@ -513,7 +513,7 @@
       env.completer_split[x] = 64;
       env.drain();
 
-      // Three completions at side y, with EP as the rules give
+      // Check the three completions at side y and their EP bits
       env.check(gap_first[y][2].size() - first == 3, $sformatf(
                 "3 completions reached side %0d (%0d)", y, gap_first[y][2].size() - first));
       if (gap_first[y][2].size() - first == 3) begin
@@ -538,7 +538,7 @@
                 i < 2 ? "ERR_UNEXP_CPL" : "ERR_MALFORMED", gap_reports[x][i].kind,
                 gap_reports[x][i].hdr));
 
-      // Only CNT_UNEXP_CPL and CNT_MALFORMED count, poisoned completions raise nothing
+      // Read the counters, of which only CNT_UNEXP_CPL and CNT_MALFORMED count
       counts = '{default: 0};
       counts[1] = 1;
       counts[4] = 2;
@@ -577,7 +577,7 @@
       env.drain();
       gap_watch_start();
 
-      // Two writes of the requester held at side y's posted ready
+      // Hold two writes of the requester at side y's posted ready
       say($sformatf("two writes of %04x held at side %0d's posted ready", requester, y));
       env.ctrl[y].tx_ready_pct[0] = 0;
       cycles(4, y);
@@ -587,7 +587,7 @@
       void'(env.write(x, BAR2 + off(32'hd000 + 512 * k), 512, BAR_2, 760 + 2 * x + k, requester));
       cycles(100, y);
 
-      // Every other requester's IDO read passes them
+      // Send an IDO read of every other requester, which passes them
       say("an IDO read of every other requester in the table passes the held writes");
       probes = 0;
       passed = 0;
@@ -606,7 +606,7 @@
                 "%0d of %0d IDO reads of other requesters left side %0d while the writes were held",
                 passed, probes, y));
 
-      // The requester's own IDO read waits
+      // Send the requester's own IDO read, which waits
       say($sformatf("an IDO read of %04x waits for its writes", requester));
       cycles(2, y);
       reads_out = env.ctrl[y].tx_first[CLS_NP];
@@ -615,7 +615,7 @@
       cycles(300, y);
       env.check(env.ctrl[y].tx_first[CLS_NP] == reads_out, "the requester's IDO read waited");
 
-      // Open the port, the writes leave before the read
+      // Open the port and check that the writes leave before the read
       env.ctrl[y].tx_ready_pct[0] = 100;
       env.drain();
       env.check(gap_first[y][0].size() == writes_first + 2 && gap_first[y][1].size() == reads_first + 1,
@@ -703,7 +703,7 @@
     rules_clear(x);
     env.drain();
 
-    // Registers away from reset at x, and scratchpads at y
+    // Set the registers of x away from reset, and the scratchpads of y
     say($sformatf("side %0d: registers written away from their reset values", x));
     env.reg_write(x, REG_BAR2_XLAT_HI, 32'h0000_0001);
     env.reg_write(x, REG_BAR_SIZE, 32'h0000_1515);
@@ -720,8 +720,8 @@
     env.reg_write(y, REG_PEER_MSG + 13'd4, 32'h1234_5678);
     env.drain();
 
-    // One event of each counter, with the report ready low so that the fifth report finds
-    // the queue full
+    // Raise one event of each counter with the report ready low, so that the fifth report
+    // finds the queue full
     say($sformatf("side %0d: one event of each counter with its error ready low", x));
     env.ctrl[x].err_ready_pct = 0;
     cycles(4, x);
@@ -734,7 +734,7 @@
     void'(rules_drop(x, rules_cpl(x, 1'b1, CPL_SC, 10'h03e, 1'b0), ERR_UNEXP_CPL));
     gap_settle(x);
 
-    // A write toward x dropped at x's egress while its bus master enable is clear
+    // Drop a write toward x at x's egress while its bus master enable is clear
     env.model.side[x].cfg.bus_master_en = 1'b0;
     env.drive_cfg(x);
     cycles(20, x);
@@ -745,7 +745,7 @@
     env.drive_cfg(x);
     cycles(20, x);
 
-    // A read of y's hosts that times out at x
+    // Let a read of y's hosts time out at x
     env.reg_write(x, REG_CPL_TIMEOUT, 32'd16);
     env.completer_on[x] = 1'b0;
     gap_settle(x);
@@ -811,7 +811,7 @@
     env.check(env.ctrl[x].rx_idle() && env.sb.exp_cpl[x].size() == 0, $sformatf(
               "every register read of side %0d after its reset was answered", x));
 
-    // The other side keeps its registers, and the peer's state arrives
+    // Check that the other side kept its registers and that the peer's state arrived
     say($sformatf("side %0d kept its scratchpads, side %0d's STATUS reads 0 once side %0d is up", y,
                   x, y));
     for (int i = 0; i < NUM_SPADS; i++) void'(env.reg_read(y, REG_SPAD + 13'(4 * i)));
@@ -888,7 +888,7 @@
     for (int x = 0; x < 2; x++) begin
       y = 1 - x;
 
-      // Writes until the posted queue toward y is full
+      // Send writes until the posted queue toward y is full
       say($sformatf("side %0d: twelve 512-byte writes with 0 to 4 idle cycles between beats, side %0d's posted ready low",
                     x, y));
       multi = rules_rx_multi;
@@ -904,7 +904,7 @@
       env.ctrl[y].tx_ready_pct[0] = 100;
       env.drain();
 
-      // Unsplit completions with gaps between their beats, held at x's completion ready
+      // Send unsplit completions with gaps between their beats, held at x's completion ready
       say($sformatf("side %0d: 512-byte completions with idle cycles between beats, side %0d's completion ready low",
                     y, x));
       env.ctrl[x].rx_beat_gap_max = 0;
