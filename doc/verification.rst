@@ -156,7 +156,7 @@ reset_values          Every register and table entry set away from its reset val
 tx_beats              Writes of 5, 300 and 512 bytes, reads, unsplit completions, UR completions and register reads both ways with every transmit ready high one cycle in 2, 3 or 5. Every beat but the last is full, a TLP without payload is one beat of 0 dwords, and a presented beat stays unchanged until it is taken
 rx_ready_hold         512-byte writes with idle cycles between their beats until the posted queue is full, and unsplit 512-byte completions sent the same way while the requester's completion ready is low, both ways. Each receive ready stays high from the first to the last beat of its TLP
 rx_ready_other        The NP and Cpl receive readies while 512-byte writes with idle cycles between their beats fill the posted queue. They stay high between writes, and inside a write, where the design holds them low although their queues have room (a known issue)
-table_hold            Writes of one and two dwords to CTRL, the BAR2 registers and the first and last entries of both tables hold all three receive readies low from the cycle after the take for 1 to 16 cycles (6 measured), at each side. Writes to six other registers leave the readies high
+table_hold            Writes of one and two dwords to CTRL, the BAR2 registers and the first and last entries of both tables hold all three receive readies low from the cycle after the take for 1 to 16 cycles (6 measured), at each side, also with every generated-completion and peer read response slot held by reads whose completion ready is low. Writes to six other registers leave the readies high
 random                Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ===================== ================================================================================
 

@@ -996,8 +996,10 @@
 
   // Rewrite one register of side s with its own value and trace the receive readies after the
   // write is taken. A table write must hold all three low from the next cycle for 1 to 16
-  // cycles, and any other write must not hold them.
-  task rules_hold_probe(int s, logic [12:0] offset, int unsigned dwords, bit is_table);
+  // cycles, and any other write must not hold them. A loaded probe watches the P and Cpl
+  // readies alone, because the NP ready is low for want of a generated-completion slot.
+  task rules_hold_probe(int s, logic [12:0] offset, int unsigned dwords, bit is_table,
+                        bit loaded = 1'b0);
     bn_tlp tlp;
     logic [31:0] mask;
     logic [31:0] value;
@@ -1006,8 +1008,10 @@
     int unsigned hold;
     int unsigned mixed;
     bit taken;
+    logic [2:0] watched;
+    watched = loaded ? 3'b101 : 3'b111;
     waited = 0;
-    while ((!env.ctrl[s].rx_idle() || !rules_readies_high(s)) && waited < 2000) begin
+    while ((!env.ctrl[s].rx_idle() || (!loaded && !rules_readies_high(s))) && waited < 2000) begin
       cycles(1, s);
       waited++;
     end
@@ -1032,15 +1036,15 @@
     end
     for (int i = 0; i < 24; i++) begin
       @(posedge env.ctrl[s].vif.clk);
-      trace.push_back({env.ctrl[s].vif.rx_cpl_ready, env.ctrl[s].vif.rx_np_ready,
-                       env.ctrl[s].vif.rx_p_ready});
+      trace.push_back(watched & {env.ctrl[s].vif.rx_cpl_ready, env.ctrl[s].vif.rx_np_ready,
+                                 env.ctrl[s].vif.rx_p_ready});
     end
 
     // Measure the hold and look for readies apart from it
     hold = 0;
     while (hold < trace.size() && trace[hold] == 3'b000) hold++;
     mixed = 0;
-    for (int i = hold; i < 17; i++) if (trace[i] != 3'b111) mixed++;
+    for (int i = hold; i < 17; i++) if (trace[i] != watched) mixed++;
     if (is_table && hold > rules_hold_max) rules_hold_max = hold;
     say($sformatf("side %0d %0d-dword write to 0x%03x: readies low for %0d cycles after the take, %0d more cycles not all high",
                   s, dwords, offset, hold, mixed));
@@ -1057,6 +1061,7 @@
   task test_table_hold();
     logic [12:0] tables[$];
     logic [12:0] others[$];
+    int unsigned waited;
     setup(1'b0);
     rules_watch_begin();
     rules_hold_max = 0;
@@ -1072,6 +1077,28 @@
       rules_hold_probe(s, REG_BAR2_XLAT_LO, 2, 1'b1);
       say($sformatf("side %0d: other register writes", s));
       foreach (others[i]) rules_hold_probe(s, others[i], 1, 1'b0);
+      env.drain();
+
+      // Fill the generated-completion and peer read response slots of s, then write the tables
+      say($sformatf("side %0d: four register reads fill its generated-completion slots and two peer reads from side %0d its response slots, both completion readies low",
+                    s, 1 - s));
+      env.ctrl[s].tx_ready_pct[2] = 0;
+      env.ctrl[1-s].tx_ready_pct[2] = 0;
+      cycles(4, s);
+      for (int k = 0; k < 4; k++) void'(env.reg_read(s, REG_SPAD + 13'(4 * k)));
+      for (int k = 0; k < 2; k++) void'(env.reg_read(1 - s, REG_PEER_SPAD + 13'(4 * k)));
+      waited = 0;
+      while ((!env.ctrl[s].rx_idle() || !env.ctrl[1-s].rx_idle()) && waited < 1000) begin
+        cycles(1, s);
+        waited++;
+      end
+      cycles(50, s);
+      env.check(env.ctrl[s].rx_idle() && !env.ctrl[s].vif.rx_np_ready, $sformatf(
+                "side %0d took the reads and its NP ready is low with every generated-completion slot held",
+                s));
+      foreach (tables[i]) rules_hold_probe(s, tables[i], 1, 1'b1, 1'b1);
+      env.ctrl[s].tx_ready_pct[2] = 100;
+      env.ctrl[1-s].tx_ready_pct[2] = 100;
       env.drain();
     end
     say($sformatf("longest hold %0d cycles", rules_hold_max));
