@@ -584,7 +584,7 @@
       posted_out = env.ctrl[y].tx_p_taken;
       writes_first = gap_first[y][0].size();
       for (int k = 0; k < 2; k++)
-      void'(env.write(x, BAR2 + off(32'hd000 + 512 * k), 512, BAR_2, 760 + 2 * x + k, requester));
+      void'(env.write(x, BAR2 + off(32'hd000 + 512 * k), 64, BAR_2, 760 + 2 * x + k, requester));
       cycles(100, y);
 
       // Send an IDO read of every other requester, which passes them
