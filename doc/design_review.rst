@@ -737,3 +737,11 @@ found these cases.
      - Transmit port names the link state as the only same-cycle input of
        a valid.
      - Not yet covered by a directed test
+   * - U-6
+     - The NP and Cpl receive readies are low inside a posted TLP although
+       their queues have room, while the specification said a ready never
+       depends on another channel.
+     - Ambiguity
+     - Receive port states that the other channels' readies are low inside
+       a TLP, where no other valid may rise.
+     - make test-top: rx_ready_other

@@ -285,7 +285,10 @@ The bridge decides admission at the first beat and reserves room for the
 whole TLP. A channel's ready depends only on registers, never on any valid,
 and never on another channel's queues (the table-write hold below is the one
 exception). Once the first beat of a TLP is taken, the bridge keeps that
-channel's ready high until the last beat.
+channel's ready high until the last beat. The readies of the other two
+channels are low from the cycle after that first beat to the cycle in which
+the last beat is taken, because no other channel's valid may rise in
+between.
 
 .. list-table::
    :header-rows: 1
