@@ -33,17 +33,21 @@ left() {
 }
 
 # Build the top level at -O0 and without coverage, because a mutant build runs
-# only its short catching tests. Each generated C++ file is compiled alone, so
-# ccache serves every file that a mutant leaves as it was. That doubles the
-# unmutated build, which loads the 100 MB precompiled header once per file, and
-# it halves a row (m01 took 25 CPU-s instead of 59). The data-flow optimization
-# is off, because it numbers its temporaries across the whole design, so one
-# changed line could rename them in the model header and every file was
-# compiled again. OPT_SLOW is left empty, which is -O0 as well, because the fast
-# and slow precompiled headers would otherwise share one cache entry and the
-# slow files would miss. The bn_npt unit builds keep the flags of make test, so
-# that its objects serve them.
-MUTANT_CXX='-fno-dfg --output-groups 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0"'
+# only its short catching tests. The generated files of the root module are
+# compiled one by one, so ccache serves every file that a mutant leaves as it
+# was (m01 took 25 CPU-s instead of 59). The data-flow optimization is off,
+# because it numbers its temporaries across the whole design, so one changed
+# line could rename them in the model header and every file was compiled again.
+# OPT_SLOW is left empty, which is -O0 as well, because the fast and slow
+# precompiled headers would otherwise share one cache entry and the slow files
+# would miss. The bn_npt unit builds keep the flags of make test, so that its
+# objects serve them.
+MUTANT_OPT='OPT_FAST=-O0 OPT_SLOW= OPT_GLOBAL=-O0'
+MUTANT_MODEL=Vbn_tb_top
+
+# Verilator's own make step gets the class makefile as its goal, which is up to
+# date, so it compiles nothing and build_top compiles the model.
+MUTANT_CXX="-fno-dfg --output-groups 0 -MAKEFLAGS ${MUTANT_MODEL}_classes.mk"
 mkdir -p "$out"
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$(realpath "$out")/ccache} CCACHE_BASEDIR=$PWD
@@ -89,6 +93,44 @@ tests_of() {
   tr '+' '\n' <<<"$list" | awk -v seed="$seed" 'NF { print seed, $1 }'
 }
 
+# Classes of one list in the generated class makefile, one a line
+model_classes() {
+  awk -v list="VM_CLASSES_$2" '$1 == list { inside = 1; next }
+    inside && NF == 0 { inside = 0 }
+    inside && $1 != "\\" { print $1 }' "$1/${MUTANT_MODEL}_classes.mk"
+}
+
+# Verilate and compile one top-level configuration in dir. Every class file
+# outside the root module (testbench classes, interfaces, std) is compiled in
+# one unit per optimization level, because each file alone costs at least
+# 0.7 CPU-s of template instantiation. No row changes them, so ccache serves
+# both units from the unmutated build.
+build_top() {
+  local dir=$1 config=$2 model level classes kept unit root lists=()
+  model=$dir/build/dv/$config
+  timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
+    "build/dv/$config/$MUTANT_MODEL" >> "$dir/test.log" 2>&1
+  [ -f "$model/${MUTANT_MODEL}_classes.mk" ] || return 1
+  [ -x "$model/$MUTANT_MODEL" ] && return 0
+
+  # Split each list into the root module and the rest
+  root="^$MUTANT_MODEL(___024root(__[0-9]+)?(__Slow)?|__ConstPool__.*|__main)?\$"
+  for level in FAST SLOW; do
+    classes=$(model_classes "$model" $level)
+    kept=$(grep -E "$root" <<< "$classes")
+    unit=${MUTANT_MODEL}__tb
+    [ $level = FAST ] || unit=${unit}__Slow
+    grep -vE "$root" <<< "$classes" | awk '{ printf "#include \"%s.cpp\"\n", $1 }' > "$model/$unit.cpp"
+    lists+=("VM_CLASSES_$level=$(echo $kept $unit)")
+  done
+
+  # Compile with two jobs, as the Verilator build of make test does
+  echo "mutants: $dir compiling $config, $(grep -c . "$model/${MUTANT_MODEL}__tb.cpp") fast and" \
+    "$(grep -c . "$model/${MUTANT_MODEL}__tb__Slow.cpp") slow class files in one unit each" >> "$dir/test.log"
+  timeout "$(left)" make -C "$model" -f "$MUTANT_MODEL.mk" -j 2 $MUTANT_OPT "${lists[@]}" \
+    "$MUTANT_MODEL" >> "$model/build.log" 2>&1
+}
+
 # Run the bn_npt unit configurations one at a time and stop at the first failed check.
 # The log is line buffered, so the first error line ends the run at once.
 # Print passed, failed, not built, no verdict or timed out.
@@ -126,8 +168,8 @@ run_tests() {
   config=${catch%%/*}
   run=${catch#*/}
   run=${run%%/*}
-  timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
-    "build/dv/$config/Vbn_tb_top" > "$dir/test.log" 2>&1
+  : > "$dir/test.log"
+  build_top "$dir" "$config"
   if [ ! -x "$dir/build/dv/$config/Vbn_tb_top" ]; then
     if [ $SECONDS -ge "$deadline" ]; then echo "timed out"; else echo "not built"; fi
     return
@@ -201,8 +243,7 @@ prime() {
         "build/npt-unit/$config/Vtb_npt" >> "$dir/test.log" 2>&1
     done
   else
-    timeout "$(left)" make -C "$dir" BUILD=build "DV_CXX=$MUTANT_CXX" DV_COVERAGE= \
-      "build/dv/$base/Vbn_tb_top" >> "$dir/test.log" 2>&1
+    build_top "$dir" "$base"
   fi
 }
 
