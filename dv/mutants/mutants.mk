@@ -3,8 +3,9 @@
 # Every row of dv/mutants/mutants.tsv is applied to its own copy of the tree
 # and run against its catching run. The unmutated tree must pass the same runs
 # first, and the up-to-date results of a make test in the same build folder
-# count for that. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock per row)
-# can be set on the command line.
+# count for that. The waived rows are not simulated, because make mutants-eqy
+# proves them equivalent. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock
+# per row) can be set on the command line.
 
 # A row takes 9 to 177 CPU-s, and the limit leaves room for a loaded machine
 MUTANT_JOBS ?= $(shell nproc)

@@ -6,6 +6,8 @@
 # row of dv/mutants/mutants.tsv runs. A catching run is test-npt or a run of
 # dv/dv.mk as build/run, optionally narrowed to build/run/test+test. Each run
 # works in its own copy under build/mutants and never writes to rtl/ or dv/.
+# A row of dv/mutants/waivers.tsv is only checked for its line there, because
+# make mutants-eqy proves it equivalent. Naming it as the id simulates it.
 # MUTANT_RESULTS names the build folder of a make test on this tree, whose
 # up-to-date passing results stand in for the unmutated runs.
 
@@ -14,6 +16,7 @@ self=$(realpath "$0")
 cd "$(dirname "$self")/../.."
 unset MAKEFLAGS MFLAGS MAKELEVEL
 table=dv/mutants/mutants.tsv
+waivers=dv/mutants/waivers.tsv
 out=${MUTANT_BUILD:-build/mutants}
 limit=${MUTANT_LIMIT:-1500}
 results=${MUTANT_RESULTS:-}
@@ -305,6 +308,8 @@ run_one() {
   fi
   if [ "$text" != "$old" ]; then
     status="line gone"
+  elif [ -n "${MUTANT_WORKER:-}" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
+    status=waived
   elif [ "$catch" != test-npt ] && ! (cd "$dir" && tests_of "$catch" > /dev/null); then
     status="no run $catch"
   else
@@ -329,8 +334,10 @@ run_one() {
 if [ $# -gt 0 ]; then
   [ -n "${MUTANT_WORKER:-}" ] || snapshot
   run_one "$1"
-  [ "$(cat "$out/$1/status" 2>/dev/null)" = killed ] || [ "$(cat "$out/$1/status" 2>/dev/null)" = passed ]
-  exit
+  case $(cat "$out/$1/status" 2> /dev/null) in
+    killed | passed | waived) exit 0 ;;
+    *) exit 1 ;;
+  esac
 fi
 
 # Run the unmutated builds first, so that ccache holds their objects, then
@@ -352,17 +359,16 @@ for base in $bases; do
     base_failed=1
   fi
 done
-waivers=dv/mutants/waivers.tsv
 for id in $ids; do
   case $(cat "$out/$id/status" 2>/dev/null) in
     killed) killed=$((killed + 1)) ;;
-    survived*)
-      if awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
-        echo "mutants: $id survived, waived: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
-        waived=$((waived + 1))
-      else
-        survived=$((survived + 1))
-      fi
+    waived)
+      echo "mutants: $id waived, not simulated: $(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+      waived=$((waived + 1))
+      ;;
+    survived)
+      echo "mutants: $id survived"
+      survived=$((survived + 1))
       ;;
     "line gone") gone=$((gone + 1)) ;;
     *)
