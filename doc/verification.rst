@@ -1152,10 +1152,14 @@ the testbench's watchdog fires, never when the build fails or the wall-clock
 limit is reached. A bn_npt unit run is line buffered, so its first error ends
 it. The unmutated tree runs the same tests first, unless ``make test`` has
 already passed the same catching runs on the same sources and its results are
-up to date. Top-level mutant builds compile their C++ at -O0 without coverage,
-each generated file alone, and without Verilator's data-flow optimization,
-which numbers its temporaries across the whole design, so that a changed line
-would rename them in the model header and every file would be compiled again. Before the rows, the
+up to date. Top-level mutant builds compile their C++ at -O0 without coverage
+and without Verilator's data-flow optimization, which numbers its temporaries
+across the whole design, so that a changed line would rename them in the model
+header and every file would be compiled again. Each generated file of the root
+module is compiled alone. The class files outside it (testbench classes,
+interfaces and the std package) are compiled as one unit per optimization
+level, because each of them alone costs at least 0.7 CPU-seconds, and the
+rows leave them as they were. Before the rows, the
 unmutated tree of every top-level build that a row needs is compiled with the
 same settings, also where ``make test`` stands in for its runs, so that ccache
 holds its objects. The bn_npt unit builds of the mutants use the flags of
@@ -1212,9 +1216,13 @@ one_clock, two_clock, contain, cover and hold and the bn_ord_drain run.
 ``make gl-xcheck`` and ``make gl-test`` were not run on it.
 
 ``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
-where the mutated loop gets a pass that touches nothing. ``make mutants-eqy``
-(``dv/mutants/eqy/eqy.mk``, outside CI) applies each waived row to a copy of
-its file and has eqy compare the copy with the original through
+where the mutated loop gets a pass that touches nothing. A waived row is not
+simulated by ``make mutants`` and so not in CI. Its line is still looked up,
+and the summary counts it as waived. Its equivalence is proved by
+``make mutants-eqy`` instead, and ``dv/mutants/run.sh m20`` still simulates
+it alone. ``make mutants-eqy`` (``dv/mutants/eqy/eqy.mk``, outside CI)
+applies each waived row to a copy of its file and has eqy compare the copy
+with the original through
 ``dv/mutants/eqy/bn_npt_tags.eqy``, at NUM_TAGS 8 and through a shell module
 with flat ports. A killed row of the same file (m16) runs the same way as a
 control and must come out different, so a setup that cannot tell two designs
@@ -1223,8 +1231,9 @@ apart fails the target.
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
-make mutants        The 27 rows before m35, in            The unmutated runs passed. 25 killed, 0 survived, m20 and
-                    ``.ci/run`` on the present RTL        m21 waived
+make mutants        All 32 rows on the present RTL, two   The unmutated runs passed. 30 killed, 0 survived, m20 and
+                    at a time from an empty ccache and    m21 waived, 798 CPU-seconds with the unmutated runs
+                    without ``make test`` results         simulated and the bn_npt unit builds compiled
 dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
                     present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
                                                           to the first failure, which the printed figure leaves out
@@ -1277,6 +1286,12 @@ and the row takes about 130 CPU-seconds instead of about 25. Every row of
 m35 to m39 leaves each signal with a use, and each builds in 15 to 27
 CPU-seconds, 8 to 15 of them in verilation.
 
+m05 and m30 keep the completion of a peer register read from leaving the
+bridge. Their catching run is cpl_held_l1, whose first round holds such a
+completion at side A's port, and its L1 permit check fails 3 us into the run.
+regs caught them only at its end (227 us), when its scoreboard found the
+completions missing, which cost about 60 CPU-seconds of simulation per row.
+
 CI runs the whole table through ``make ci-mutants`` (CI_MUTANTS in
 ``dv/mutants/mutants.mk``), so a surviving row fails CI. ``CI_MUTANTS=mutants-npt``
 runs the bn_npt rows alone.
@@ -1300,9 +1315,9 @@ The steps share work where a check allows it:
   reads the data files of the ``make test`` runs and builds nothing.
 - The bn_npt unit builds of the mutants use the flags of ``make test`` and its
   ccache, so the unmutated unit builds cost only their verilation.
-- The top-level mutant builds compile each C++ file alone and leave out the
-  data-flow optimization, so a mutant compiles only the files that its line
-  changes.
+- The top-level mutant builds compile each C++ file of the root module alone
+  and leave out the data-flow optimization, so a mutant compiles only the files
+  that its line changes.
 - Each mutant builds only the build of its catching run and stops at its first
   failed check.
 - The formal runs that take longest start first. Each run is stopped after
