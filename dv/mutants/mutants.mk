@@ -7,8 +7,9 @@
 # proves them equivalent. MUTANT_JOBS and MUTANT_LIMIT (seconds of wall clock
 # per row) can be set on the command line.
 
-# A row takes 60 to 75 CPU-s from an empty ccache and 8 to 27 once the
-# unmutated builds are cached, and the limit leaves room for a loaded machine
+# A top-level row takes 60 to 75 CPU-s from an empty ccache, and every row 8 to
+# 27 once the unmutated builds are cached. The limit leaves room for a loaded
+# machine.
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_LIMIT ?= 3600
 
