@@ -1237,7 +1237,10 @@ make mutants        All 32 rows on the present RTL, two   The unmutated runs pas
 dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
                     present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
                                                           to the first failure, which the printed figure leaves out
-make mutants-eqy    m20, m21 and the control m16          m20 and m21 equivalent (1,421 partitions each), m16 different
+make mutants-eqy    m20, m21 and the control m16          Fails on the present RTL, because the shell module does not
+                                                          connect the refuse_sent input of ``bn_npt_tags``. Before that
+                                                          input m20 and m21 were equivalent (1,421 partitions each)
+                                                          and m16 different
 =================== ===================================== ==========================================================
 
 m03, m15 and m25 left the table with the logic they sat on. The non-posted
