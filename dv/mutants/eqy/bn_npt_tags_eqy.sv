@@ -27,6 +27,17 @@ module bn_npt_tags_eqy
     output logic [TAG_IDX_W-1:0] alloc_tag,
     output logic refuse_take,
     output logic [95:0] refuse_hdr,
+    input logic refuse_sent,
+    output logic alloc_refuse_done,
+
+    // Live tags, and cancels and takes of granted reads
+    output logic [MAX_TAGS-1:0] alloc_tag_live,
+    input logic alloc_cancel,
+    input logic [TAG_IDX_W-1:0] alloc_cancel_tag,
+    input logic alloc_tx_cancel,
+    input logic [TAG_IDX_W-1:0] alloc_tx_cancel_tag,
+    input logic alloc_tx_sent,
+    input logic [TAG_IDX_W-1:0] alloc_tx_sent_tag,
 
     // Match read, early stage
     input logic [TAG_W-1:0] early_tag,
@@ -84,6 +95,14 @@ module bn_npt_tags_eqy
   assign alloc.hdr = alloc_hdr;
   assign alloc_ready = alloc.ready;
   assign alloc_tag = alloc.tag;
+  assign alloc_refuse_done = alloc.refuse_done;
+  assign alloc_tag_live = alloc.tag_live;
+  assign alloc.cancel = alloc_cancel;
+  assign alloc.cancel_tag = alloc_cancel_tag;
+  assign alloc.tx_cancel = alloc_tx_cancel;
+  assign alloc.tx_cancel_tag = alloc_tx_cancel_tag;
+  assign alloc.tx_sent = alloc_tx_sent;
+  assign alloc.tx_sent_tag = alloc_tx_sent_tag;
 
   bn_npt_tags #(
       .DATA_W    (DATA_W),
