@@ -18,14 +18,15 @@ module bn_ord_prop_chk
     input logic                  no_resv,
     input logic                  cpl_take,
     input logic      [HDR_W-1:0] cpl_hdr_in,
+    input logic                  p_publish,
+    input logic                  np_publish,
+    input logic                  cpl_publish,
 
     // Read half
     input logic             rd_clk,
     input logic             rd_rst,
     input logic             rd_run,
     input logic             rd_contain,
-    input logic             rd_queued,
-    input logic [      3:0] queued_parts,
     input logic             rd_drop,
     input logic             p_sent,
     input logic             p_valid,
@@ -46,7 +47,13 @@ module bn_ord_prop_chk
     input logic             alloc_valid,
     input logic             alloc_ready,
     input logic             p_unsent,
-    input logic             wr_stopped
+    input logic             wr_stopped,
+    input logic             p_done,
+    input logic             p_idle,
+    input logic             np_out_held,
+    input logic             np_slot_wait,
+    input logic             cpl_retire,
+    input logic             cpl_idle
 );
 
   // Every check restarts from empty queues after a reset or a held reset
@@ -201,31 +208,94 @@ module bn_ord_prop_chk
   assert property (@(posedge rd_clk) disable iff (!active) p_wait_cycles <= P_WAIT_BOUND);
 
   // Local containment ends within its bound of the link going down, counted in
-  // read clock cycles. Only the first drain is checked, because traffic that
-  // arrives later is dropped as it comes and may refill the queues for a while.
+  // read clock cycles. The bound covers the TLPs held whole in the queues when
+  // it starts, so a TLP whose last beat arrives later is left out. Cycles in
+  // which an internal read queued at the start waits at the head for a
+  // response slot of the register file are not counted, because that slot is
+  // freed only as an earlier answer enters the completion queue of the other
+  // side.
+  int unsigned p_published;
+  int unsigned np_published;
+  int unsigned cpl_published;
+  int unsigned p_left;
+  int unsigned np_left;
+  int unsigned cpl_left;
+
+  always @(posedge wr_clk) begin
+    if (!active) begin
+      p_published   <= 0;
+      np_published  <= 0;
+      cpl_published <= 0;
+    end else begin
+      p_published   <= p_published + 32'(p_publish);
+      np_published  <= np_published + 32'(np_publish);
+      cpl_published <= cpl_published + 32'(cpl_publish);
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!active) begin
+      p_left   <= 0;
+      np_left  <= 0;
+      cpl_left <= 0;
+    end else begin
+      p_left   <= p_left + 32'(p_done);
+      np_left  <= np_left + 32'(np_retire);
+      cpl_left <= cpl_left + 32'(cpl_retire);
+    end
+  end
+
+  // Take the published counts at the start, and mark each lane clear once
+  // every TLP counted there has left its queue and its output stage
+  logic contained_q;
+  int unsigned p_target;
+  int unsigned np_target;
+  int unsigned cpl_target;
   int unsigned drain_cycles;
-  logic drained;
+  logic p_clear;
+  logic np_clear;
+  logic cpl_clear;
+  logic p_clear_now;
+  logic np_clear_now;
+  logic cpl_clear_now;
+  logic slot_wait;
+
+  assign p_clear_now = contained_q && p_left >= p_target && p_idle;
+  assign np_clear_now = contained_q && np_left >= np_target && !np_out_held;
+  assign cpl_clear_now = contained_q && cpl_left >= cpl_target && cpl_idle;
+  assign slot_wait = contained_q && np_slot_wait && np_left < np_target;
 
   always @(posedge rd_clk) begin
     if (!active || !rd_contain) begin
+      contained_q <= 1'b0;
       drain_cycles <= 0;
-      drained <= 1'b0;
+      p_clear <= 1'b0;
+      np_clear <= 1'b0;
+      cpl_clear <= 1'b0;
     end else begin
-      if (!rd_queued) drained <= 1'b1;
-      if (drain_cycles < DRAIN_BOUND + 1) drain_cycles <= drain_cycles + 1;
+      if (!contained_q) begin
+        contained_q <= 1'b1;
+        p_target <= p_published;
+        np_target <= np_published;
+        cpl_target <= cpl_published;
+      end
+      if (p_clear_now) p_clear <= 1'b1;
+      if (np_clear_now) np_clear <= 1'b1;
+      if (cpl_clear_now) cpl_clear <= 1'b1;
+      if (!slot_wait && drain_cycles < DRAIN_BOUND + 1) drain_cycles <= drain_cycles + 1;
     end
   end
 
   a_drain_bound :
   assert property (@(posedge rd_clk) disable iff (!active)
-      drain_cycles == DRAIN_BOUND |-> drained || !rd_queued)
+      drain_cycles == DRAIN_BOUND && !slot_wait |->
+      (p_clear || p_clear_now) && (np_clear || np_clear_now) && (cpl_clear || cpl_clear_now))
   else
     $error(
-        "drain bound: busy P %0b NP %0b Cpl %0b write half %0b",
-        queued_parts[3],
-        queued_parts[2],
-        queued_parts[1],
-        queued_parts[0]
+        "drain bound: queued at the start and not yet gone P %0d NP %0d Cpl %0d",
+        p_clear || p_clear_now ? 0 : p_target - p_left,
+        np_clear || np_clear_now ? 0 : np_target - np_left,
+        cpl_clear || cpl_clear_now ? 0 : cpl_target - cpl_left
     );
 
   // The held reset handshake ends within HOLD_BOUND cycles of each clock after
@@ -303,12 +373,13 @@ bind bn_ord bn_ord_prop_chk #(
     .no_resv(hdr_in.meta.no_resv),
     .cpl_take(u_wr_cpl.take && u_wr_cpl.keep && u_wr_cpl.in_sop),
     .cpl_hdr_in(u_wr_cpl.in_hdr),
+    .p_publish(p_publish),
+    .np_publish(np_publish),
+    .cpl_publish(cpl_publish),
     .rd_clk(rd_clk),
     .rd_rst(rd_rst),
     .rd_run(rd_run),
     .rd_contain(rd_contain),
-    .rd_queued(rd_queued),
-    .queued_parts({p_busy, np_busy, cpl_busy, wr_busy_rd}),
     .rd_drop(rd_drop),
     .p_sent(egr.p_sent),
     .p_valid(p_out.valid),
@@ -331,5 +402,13 @@ bind bn_ord bn_ord_prop_chk #(
     .alloc_valid(alloc.valid),
     .alloc_ready(alloc.ready),
     .p_unsent(u_rd_p.unsent_q != '0),
-    .wr_stopped(wr_state == 2'b01)
+    .wr_stopped(wr_state == 2'b01),
+    .p_done(u_rd_p.head_done),
+    .p_idle(u_rd_p.idle),
+    .np_out_held(u_rd_np.out_valid_q),
+    .np_slot_wait   (u_rd_np.state_q == 2'd1 && u_rd_np.head_internal && !u_rd_np.discard &&
+                     u_rd_np.head_cleared && !u_rd_np.stopping && !u_rd_np.out_valid_q &&
+                     !u_rd_np.slot_avail && u_rd_np.spare_q == '0),
+    .cpl_retire(u_rd_cpl.retire),
+    .cpl_idle(u_rd_cpl.idle)
 );
