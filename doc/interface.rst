@@ -1341,17 +1341,29 @@ Link-down containment
 When ``x_link_state`` becomes down, side x enters containment, which ends
 when the link returns to L0. Containment has two parts with separate bounds.
 
-Local containment is bounded in x's cycles, independently of side y. It
-starts in the cycle after the first one in which ``x_link_state`` shows
+Local containment is bounded in x's cycles and, apart from the internal
+reads described below, independently of side y. It starts in the cycle after the first one in which ``x_link_state`` shows
 down, and every tag outstanding on x's link is marked as owed a UR
-completion in that cycle (the flush). Every posted TLP and completion queued
-toward x is discarded (posted ones are counted in x's CNT_PEER_DROP), and
-every read queued toward x is refused. A refusal is taken in the cycle it is
-offered, whatever y's completion path does. A refused read keeps its
-non-posted slot until its UR completion has left the tracker toward y, so
-the refusals held for y never outnumber NP_DEPTH and always have room. Local
-containment ends within P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
-CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of ``x_clk`` after it starts.
+completion in that cycle (the flush). Every forwarded posted TLP and
+completion queued toward x is discarded (posted ones are counted in x's
+CNT_PEER_DROP), and every forwarded read queued toward x is refused. A TLP
+is queued once y has taken its last beat and written it whole into the
+crossing toward x, and the bound covers the TLPs queued when containment
+starts. A TLP that y is still receiving then, or that y takes later, comes
+at y's pace. It is discarded whole once it has arrived if x is still in
+containment, and delivered whole otherwise. A refusal is taken in the cycle it is offered, whatever y's
+completion path does. A refused read keeps its non-posted slot until its UR
+completion has left the tracker toward y, so the refusals held for y never
+outnumber NP_DEPTH and always have room. Local containment ends within
+P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS + CPL_HDR_DEPTH + NP_DEPTH + 16
+cycles of ``x_clk`` after it starts.
+
+Internal operations queued toward x are delivered to x's register file
+instead (see below). An internal read at the head of its queue waits for a
+free peer read response slot of x, and a slot is freed only when an earlier
+answer has entered the completion queue toward y. The cycles of that wait
+depend on y's completion path and are not counted in the bound. The reads
+queued behind it are refused after it.
 
 Delivery sends the owed completions toward y. They are the completions
 stored before the link went down, the UR completions of the flushed tags and
