@@ -150,9 +150,11 @@ DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_
 
 # Rules of the specification that the tests above leave unchecked: controller configuration
 # inputs, BAR sizes, the error report queue, read order, register byte enables, tags, and the
-# local containment bound while the other side still writes a TLP with gaps between its beats
+# local containment bound while the other side still writes a TLP with gaps between its beats,
+# and the same write met by the shortest link down, delivered or dropped whole
 DV_RUNS_default += rules:91:tag_order+cfg_ports+bar_sizes+err_overflow+np_order+reg_bytes
-DV_RUNS_default += drain_gapped:94:drain_gapped
+DV_RUNS_default += drain_gapped:94:drain_gapped drain_gapped_short:95:drain_gapped_short
+DV_RUNS_narrow += drain_gapped_short:95:drain_gapped_short
 
 # One random seed with the knobs at their edges, the clocks at 455 and 360 MHz
 DV_RUNS_default += random_edge:4021:random

@@ -138,6 +138,7 @@ class bn_tests #(
       "reg_bytes": test_reg_bytes();
       "tag_order": test_tag_order();
       "drain_gapped": test_drain_gapped();
+      "drain_gapped_short": test_drain_gapped_short();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

@@ -900,3 +900,97 @@
     end
     env.check(env.sb.pending() == 0, "nothing of the gapped writes reached the down side");
   endtask
+
+  // The same gapped write, with x's link back after the shortest down allowed while y still
+  // sends its beats. The write must reach x whole or be dropped whole.
+  task test_drain_gapped_short();
+    bn_tlp tlp;
+    bn_pred pred;
+    int y;
+    int unsigned taken;
+    int unsigned waited;
+    int unsigned bound;
+    int unsigned first_out;
+    int unsigned p_count;
+    int unsigned rid;
+    int unsigned last;
+    bit had_last;
+    bit delivered;
+
+    // Local containment bound at the default queue depths
+    bound = 2 * (MAX_PAYLOAD_BYTES * 8 / DATA_W + 8) + 8 + 8 + env.np_depth + 16;
+    setup(1'b0);
+    for (int x = 0; x < 2; x++) env.reg_write(x, REG_CNT_PEER_DROP, 0);
+    env.drain();
+    for (int x = 0; x < 2; x++) begin
+      y = 1 - x;
+
+      // Expect the write at x, and keep the model's posted count to take it back if dropped
+      say($sformatf("side %s sends a 512-byte write toward side %s, 30 idle cycles between beats",
+                    y == 0 ? "A" : "B", x == 0 ? "A" : "B"));
+      env.ctrl[y].rx_beat_gap_min = 30;
+      env.ctrl[y].rx_beat_gap_max = 30;
+      taken = env.ctrl[y].rx_first[CLS_P];
+      first_out = env.ctrl[x].tx_first[CLS_P];
+      tlp = new();
+      tlp.make_request(1'b1, BAR2 + off(32'h2800), 512, env_t::SHARED_RID, 10'd0, BAR_2);
+      tlp.fill(170 + x);
+      rid = int'(hdr_req_id(tlp.hdr));
+      p_count = env.model.p_count[y];
+      had_last = env.model.p_last_of_rid[y].exists(rid);
+      if (had_last) last = env.model.p_last_of_rid[y][rid];
+      pred = env.send(y, tlp);
+      waited = 0;
+      while (env.ctrl[y].rx_first[CLS_P] == taken && waited < 1000) begin
+        cycles(1, y);
+        waited++;
+      end
+      env.check(env.ctrl[y].rx_first[CLS_P] == taken + 1, "the first beat of the write was taken");
+
+      // Take x's link down two cycles later for the local containment bound only
+      cycles(2, y);
+      say($sformatf("side %s's link goes down for %0d cycles, two cycles after the first beat",
+                    x == 0 ? "A" : "B", bound));
+      env.model.side[x].link = LINK_DOWN;
+      env.ctrl[x].set_link(LINK_DOWN);
+      cycles(bound, x);
+      env.check(!env.ctrl[y].rx_idle(), $sformatf("side %s still sends the write as the link returns",
+                                                  y == 0 ? "A" : "B"));
+      env.model.side[x].link = LINK_L0;
+      env.ctrl[x].set_link(LINK_L0);
+
+      // Let the last beat arrive and the write leave or be dropped
+      waited = 0;
+      while (!env.ctrl[y].rx_idle() && waited < 4000) begin
+        cycles(1, y);
+        waited++;
+      end
+      env.check(env.ctrl[y].rx_idle(), "the last beat of the write was taken");
+      env.ctrl[y].rx_beat_gap_min = 0;
+      env.ctrl[y].rx_beat_gap_max = 0;
+      cycles(300, x);
+
+      // Take back the expectation of a dropped write, then match the outcome at x's port
+      delivered = 1'b1;
+      foreach (env.sb.exp_p[x][i]) if (env.sb.exp_p[x][i] == pred) delivered = 1'b0;
+      if (!delivered) begin
+        env.sb.withdraw(pred);
+        env.model.p_count[y] = p_count;
+        if (had_last) env.model.p_last_of_rid[y][rid] = last;
+        else env.model.p_last_of_rid[y].delete(rid);
+      end
+      say($sformatf("the write was %s", delivered ? "delivered" : "dropped"));
+      env.check(env.ctrl[x].tx_first[CLS_P] == first_out + (delivered ? 1 : 0), $sformatf(
+                "side %s's port took %0d posted first beats for one write %s",
+                x == 0 ? "A" : "B", env.ctrl[x].tx_first[CLS_P] - first_out,
+                delivered ? "delivered" : "dropped"));
+      void'(env.reg_read_expect(x, REG_CNT_PEER_DROP, delivered ? 0 : 1));
+      env.reg_write(x, REG_CNT_PEER_DROP, 0);
+
+      // Later traffic is exact
+      void'(env.write(y, BAR2 + off(32'h3800), 512, BAR_2, 180 + x));
+      void'(env.read(x, BAR2 + off(32'h3800), 512, BAR_2));
+      env.drain();
+    end
+    env.check(env.sb.pending() == 0, "every write and read after the short downs matched the model");
+  endtask
