@@ -1342,21 +1342,23 @@ When ``x_link_state`` becomes down, side x enters containment, which ends
 when the link returns to L0. Containment has two parts with separate bounds.
 
 Local containment is bounded in x's cycles and, apart from the internal
-reads described below, independently of side y. It starts in the cycle after the first one in which ``x_link_state`` shows
-down, and every tag outstanding on x's link is marked as owed a UR
-completion in that cycle (the flush). Every forwarded posted TLP and
-completion queued toward x is discarded (posted ones are counted in x's
-CNT_PEER_DROP), and every forwarded read queued toward x is refused. A TLP
-is queued once y has taken its last beat and written it whole into the
-crossing toward x, and the bound covers the TLPs queued when containment
-starts. A TLP that y is still receiving then, or that y takes later, comes
-at y's pace. It is discarded whole once it has arrived if x is still in
-containment, and delivered whole otherwise. A refusal is taken in the cycle it is offered, whatever y's
-completion path does. A refused read keeps its non-posted slot until its UR
-completion has left the tracker toward y, so the refusals held for y never
-outnumber NP_DEPTH and always have room. Local containment ends within
-P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS + CPL_HDR_DEPTH + NP_DEPTH + 16
-cycles of ``x_clk`` after it starts.
+reads described below, independently of side y. It starts in the cycle after
+the first one in which ``x_link_state`` shows down, and every tag
+outstanding on x's link is marked as owed a UR completion in that cycle (the
+flush). Every forwarded posted TLP and completion queued toward x is
+discarded (posted ones are counted in x's CNT_PEER_DROP), and every
+forwarded read queued toward x is refused. A TLP is queued once y has taken
+its last beat and written it whole into the crossing toward x, and the bound
+covers the TLPs queued when containment starts. A TLP that y is still
+receiving then arrives at y's pace, so the bound does not cover it, and
+neither does one that y takes later. It is discarded whole once it has
+arrived if x is still in containment, and delivered whole otherwise. A
+refusal is taken in the cycle it is offered, whatever y's completion path
+does. A refused read keeps its non-posted slot until its UR completion has
+left the tracker toward y, so the refusals held for y never outnumber
+NP_DEPTH and always have room. Local containment ends within P_DATA_BEATS +
+P_HDR_DEPTH + CPL_DATA_BEATS + CPL_HDR_DEPTH + NP_DEPTH + 16 cycles of
+``x_clk`` after it starts.
 
 Internal operations queued toward x are delivered to x's register file
 instead (see below). An internal read at the head of its queue waits for a
