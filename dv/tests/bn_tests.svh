@@ -148,6 +148,7 @@ class bn_tests #(
       "rx_ready_hold": test_rx_ready_hold();
       "rx_ready_other": test_rx_ready_other();
       "table_hold": test_table_hold();
+      "drain_gapped_short": test_drain_gapped_short();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
