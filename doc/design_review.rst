@@ -745,3 +745,15 @@ found these cases.
      - Receive port states that the other channels' readies are low inside
        a TLP, where no other valid may rise.
      - make test-top: rx_ready_other
+   * - U-7
+     - A write still arriving at y with gaps between its beats, or a stream
+       of writes that y keeps taking, keeps the write half of the crossing
+       toward x busy past the local containment bound, and an internal read
+       at the head of the queue toward x waits for a peer read response
+       slot that only y's completion path frees.
+     - Ambiguity
+     - Link-down containment bounds the TLPs queued when it starts. A TLP
+       still arriving is discarded or delivered whole once it has arrived,
+       and the wait of an internal read for a response slot is not counted.
+     - make test-top: drain_gapped, drain_gapped_short, random_edge.
+       a_drain_bound
