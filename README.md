@@ -216,6 +216,10 @@ not passed on every unit and the top-level netlist misses hold before placement.
   they wait for the ready, with the held-reset handshake open for as long as they wait (over
   900 cycles in reset_held_writes), so new writes of x are dropped meanwhile. reset_held_writes
   accepts both outcomes and checks that nothing is reordered.
+- Local containment: an internal read queued toward the down side waits at the head of its
+  queue for a peer read response slot, which only y's completion path frees, and the forwarded
+  reads behind it are refused after it. The specification (Link-down containment) leaves that
+  wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
 - bn_rx counts a header as ingress activity for four cycles after it leaves decode, the depth
