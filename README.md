@@ -124,10 +124,10 @@ present RTL unless the row says otherwise. The targets are the requirements' fig
 | Mutants m35 to m39, written for five assertions of the transmit unit | each killed by its assertion | 5 killed, by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up. At most 29 CPU-seconds a row, simulation included. The whole table has not been run with them | `dv/mutants/run.sh <row>` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different, on bn_npt_tags before the age restart, not run again | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 549 s on eight otherwise idle cores, 3,632 CPU-seconds: simulation lane 2,707 (lint and test 1,567, mutants 1,139), proof lane 924 (formal 909). So at least 30.3 minutes on two cores, over the target. Not run on two cores | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 390,627 cells, 63,114 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +504.2 ps at the slow corner and +824.1 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 183,164 cells, 33,036 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +500.5 ps at the slow corner and +857.1 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 822 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
-| Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,298 posted and 4,660 completion cycles stalled inside a TLP | `make gl-test` |
-| The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,279 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,176 cells, 63,584 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +511.7 ps at the slow corner and +832.4 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,720 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 187,708 cells, 33,506 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +464.3 ps at the slow corner and +881.6 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 821 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
+| The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
 | Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
 
@@ -177,14 +177,14 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
-| u_rx_a, u_rx_b | 2,511 | 1,225 | 0 | 1,222 |
-| u_xlat_a, u_xlat_b | 7,821 and 7,929 | 1,254 | 0 | 1,111 |
+| u_rx_a, u_rx_b | 2,511 | 1,225 | 0 | 1,223 |
+| u_xlat_a, u_xlat_b | 7,821 and 7,813 | 1,254 | 0 | 1,111 |
 | u_ord_ab, u_ord_ba | 21,765 | 8,934 | 16 fakeregfile_64x64 | 5,187 |
-| u_npt_ab, u_npt_ba | 55,899 and 55,605 | 12,585 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,974 |
-| u_tx_a, u_tx_b | 27,900 and 27,799 | 7,055 | 0 | 6,708 |
-| u_regs_a, u_regs_b | 22,518 and 22,420 | 5,273 | 0 | 5,270 |
+| u_npt_ab, u_npt_ba | 55,981 and 55,372 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
+| u_tx_a, u_tx_b | 29,958 and 29,850 | 7,286 | 0 | 6,939 |
+| u_regs_a, u_regs_b | 22,408 and 22,522 | 5,273 | 0 | 5,270 |
 | u_pm_a, u_pm_b | 86 | 11 | 0 | 11 |
-| bn_top | 276,689 | 72,736 | 56 | 63,114 |
+| bn_top | 280,523 | 73,204 | 56 | 63,584 |
 
 The other 148 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
 catches, reset synchronizers and link-down registers, and flops that lost their names in
@@ -258,6 +258,6 @@ not passed on every unit and the top-level netlist misses hold before placement.
   in bn_tx, the attribute bits in bn_tx_gen and bn_npt_tags, and the completion entry layout of
   bn_npt).
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
-- Flops: the full-size netlist holds 63,114 flops, with the ordering data arrays in register
+- Flops: the full-size netlist holds 63,584 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
   broke the local containment bound on earlier RTL, so those depths stay at 8.
