@@ -1074,15 +1074,15 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 390,627                      183,164
-Flops                 63,114                       33,036
+Cells                 393,176                      187,708
+Flops                 63,584                       33,506
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +504.2 ps                    +500.5 ps
-Setup, fast corner    +824.1 ps                    +857.1 ps
+Setup, slow corner    +511.7 ps                    +464.3 ps
+Setup, fast corner    +832.4 ps                    +881.6 ps
 Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,593 outputs,   -71.1 ps at 822 outputs,
-                      -21.6 ps at 3,728 macro pins -21.6 ps at 1,376 macro pins
+Hold, fast corner     -71.1 ps at 1,598 outputs,   -71.1 ps at 821 outputs,
+                      -21.6 ps at 3,720 macro pins -21.6 ps at 1,376 macro pins
 Crossing endpoints    471 each way, all excepted   470 each way, all excepted
 ===================== ============================ ============================
 
@@ -1141,11 +1141,11 @@ tx_stall              passed, 144 TLPs matched       passed, 144 TLPs matched
 Scoreboard errors     0                              0
 Check failures        0                              0
 Protocol violations   0                              0
-Posted stalls         5,298 cycles                   5,298 cycles
-Completion stalls     4,660 cycles                   4,660 cycles
+Posted stalls         5,345 cycles                   5,345 cycles
+Completion stalls     4,444 cycles                   4,444 cycles
 ===================== ============================== ==============================
 
-``make gl-compare`` found the 19,279 cycles with a transmit valid equal in the
+``make gl-compare`` found the 19,058 cycles with a transmit valid equal in the
 two runs. An RTL run left at the default 32 KB buffer differed from the
 netlist in the reads test, where it forwarded a read about 185 cycles earlier
 than the 8 KB netlist, which waited for buffer space.
