@@ -1101,9 +1101,9 @@ Gate-level runs
 The gate-level checks run outside CI on the synthesized netlist of the reduced
 top, whose sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at
 a ``make synth`` run of those sizes, or run ``make synth
-'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. That synthesis
-took 443 CPU-seconds and 0.73 GB, and the full-size one 1,007 CPU-seconds and
-1.5 GB.
+'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. The Yosys step of
+that synthesis took 309 CPU-seconds and 0.74 GB, and that of the full-size one
+668 CPU-seconds and 1.5 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
 models and the fakeram7 and fakeregfile models from ``dv/gl``. Both resets are
