@@ -32,4 +32,5 @@ prep -top bn_npt_fv
 [files]
 files.f bn_npt.f
 bn_npt_fv.sv
+bn_fv_tx_reads.svh
 rtl ../rtl

@@ -26,4 +26,5 @@ opt -fast
 [files]
 files.f bn_npt_drain.f
 bn_npt_drain_fv.sv
+bn_fv_tx_reads.svh
 rtl ../rtl

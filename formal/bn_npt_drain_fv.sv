@@ -24,7 +24,11 @@ module bn_npt_drain_fv
     input logic any_stray,
     input logic any_out_ready,
     input logic any_contain,
-    input logic any_refuse
+    input logic any_refuse,
+    input logic any_sent,
+    input logic [1:0] any_sent_tag,
+    input logic any_drop,
+    input logic [1:0] any_drop_tag
 );
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
@@ -179,13 +183,20 @@ module bn_npt_drain_fv
     end
   end
 
+  // bn_ord withdraws no read here
+  logic ord_cancel;
+  logic [TAG_IDX_W-1:0] ord_cancel_tag;
+
+  assign ord_cancel = 1'b0;
+  assign ord_cancel_tag = '0;
+
+  `include "bn_fv_tx_reads.svh"
+
   always_comb begin
     alloc.valid = req_valid_q;
     alloc.refuse = refuse_q;
-    alloc.cancel = 1'b0;
-    alloc.cancel_tag = '0;
-    alloc.tx_cancel = 1'b0;
-    alloc.tx_cancel_tag = '0;
+    alloc.cancel = ord_cancel;
+    alloc.cancel_tag = ord_cancel_tag;
     alloc.hdr = '0;
     alloc.hdr[31:24] = 8'h00;
     alloc.hdr[9:0] = {8'd0, req_len_q} + 10'd1;
@@ -298,10 +309,24 @@ module bn_npt_drain_fv
     end
   end
 
-  // A delivery that takes many ready cycles
+  // A delivery that takes many ready cycles, and a drop report of bn_tx for a busy tag in
+  // the cycle of the flush
+  localparam logic [2:0] TAG_BUSY = 3'd1;
+  logic contain_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      contain_seen_q <= 1'b0;
+    end else begin
+      contain_seen_q <= link_contain;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (CHECKS[2] && !rst) begin
       cover (owed_ready_q == COUNT_W'(COVER_CYCLES) && cpl_held);
+      cover (alloc.tx_cancel && link_contain && !contain_seen_q &&
+             dut.u_tags.state_q[tx_cancel_tag_q] == TAG_BUSY);
     end
   end
 

@@ -28,7 +28,9 @@ module bn_npt_fv
     input logic any_cancel,
     input logic [TAG_IDX_W-1:0] any_cancel_tag,
     input logic any_sent,
-    input logic [1:0] any_sent_tag
+    input logic [1:0] any_sent_tag,
+    input logic any_drop,
+    input logic [1:0] any_drop_tag
 );
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
@@ -147,40 +149,20 @@ module bn_npt_fv
     end
   end
 
-  // Reads on their way to the port. As in bn_tx, a read may leave only while its tag has stayed
-  // live in every cycle since its grant, never under a link down and never once cancelled.
-  logic [NUM_TAGS-1:0] held_q;
-  logic [TAG_W-1:0] send_tag;
-  logic send_read;
+  // Reads withdrawn in bn_ord, any tag in any cycle
+  logic ord_cancel;
+  logic [TAG_IDX_W-1:0] ord_cancel_tag;
 
-  assign send_tag = any_sent_tag[TAG_W-1:0];
-  assign send_read = !rst && any_sent && held_q[send_tag] && !link_contain &&
-      !(any_cancel && any_cancel_tag == TAG_IDX_W'(send_tag));
+  assign ord_cancel = any_cancel;
+  assign ord_cancel_tag = any_cancel_tag;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      held_q <= '0;
-    end else begin
-      for (int tag = 0; tag < int'(NUM_TAGS); tag++) begin
-        if (grant && grant_tag == TAG_W'(tag)) begin
-          held_q[tag] <= 1'b1;
-        end else if ((send_read && send_tag == TAG_W'(tag)) || !alloc.tag_live[tag] ||
-                     (any_cancel && any_cancel_tag == TAG_IDX_W'(tag))) begin
-          held_q[tag] <= 1'b0;
-        end
-      end
-    end
-  end
+  `include "bn_fv_tx_reads.svh"
 
   always_comb begin
     alloc.valid = req_valid_q;
     alloc.refuse = 1'b0;
-    alloc.cancel = any_cancel;
-    alloc.cancel_tag = any_cancel_tag;
-    alloc.tx_cancel = 1'b0;
-    alloc.tx_cancel_tag = '0;
-    alloc.tx_sent = send_read;
-    alloc.tx_sent_tag = TAG_IDX_W'(send_tag);
+    alloc.cancel = ord_cancel;
+    alloc.cancel_tag = ord_cancel_tag;
     alloc.hdr = '0;
     alloc.hdr[31:24] = 8'h00;
     alloc.hdr[9:0] = {8'd0, req_len_q} + 10'd1;
@@ -420,6 +402,27 @@ module bn_npt_fv
     end
   end
 
+  // A read that bn_tx drops at least a cycle before its tag times out ends with the UR
+  // completion of the cancel, never with a timeout
+  logic [NUM_TAGS-1:0] dropped_q;
+
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_dropped
+    always_ff @(posedge clk) begin
+      if (rst || (grant && grant_tag == TAG_W'(tag))) begin
+        dropped_q[tag] <= 1'b0;
+      end else if (drop_read && drop_tag == TAG_W'(tag) && dut.u_tags.state_q[tag] == TAG_BUSY &&
+                   dut.u_tags.age_q[tag] != 4'(AGE_LIMIT)) begin
+        dropped_q[tag] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst && CHECKS[1] && dropped_q[tag] && dut.u_tags.state_q[tag] == TAG_PEND) begin
+        assert (dut.u_tags.cause_ur_q[tag]);
+      end
+    end
+  end
+
   // Delivery after link down within stored lines plus NUM_TAGS ready cycles
   logic [7:0] ready_cycles_q;
 
@@ -449,7 +452,8 @@ module bn_npt_fv
   end
 
   // Traffic: every tag and buffer line in use at once, a tag ended by its
-  // completion and granted again, and the free list index wrapped
+  // completion and granted again, the free list index wrapped, and a drop
+  // report of bn_tx in the cycle its tag times out and in the cycle after
   if (COVER) begin : g_cover
     logic [3:0] grants_q;
     logic all_owned_q;
@@ -470,6 +474,10 @@ module bn_npt_fv
         cover (ended_q && grant);
         cover (grants_q >= 4'(NUM_TAGS + 1));
         cover (send_read && dut.u_tags.age_q[send_tag] == 4'(AGE_LIMIT));
+        cover (tx_cancel_q && dut.u_tags.state_q[tx_cancel_tag_q] == TAG_BUSY &&
+               dut.u_tags.age_q[tx_cancel_tag_q] == 4'(AGE_LIMIT));
+        cover (tx_cancel_q && dut.u_tags.state_q[tx_cancel_tag_q] == TAG_PEND &&
+               !dut.u_tags.cause_ur_q[tx_cancel_tag_q]);
       end
     end
   end

@@ -52,6 +52,7 @@ module bn_ord_drain_fv
     input logic any_p_sent,
     input logic any_alloc_ready,
     input logic [1:0] any_alloc_tag,
+    input logic [3:0] any_tag_live,
     input logic any_slot,
     input logic any_down
 );
@@ -482,10 +483,14 @@ module bn_ord_drain_fv
   assign egr.take_class = CLS_P;
   assign egr.take_data = '0;
 
-  // Every granted tag stays in use and bn_tx drops nothing
-  assign alloc.tag_live = '1;
+  // Any granted tag may leave use in any cycle, as a timeout, a link-down flush or a cancel
+  // by bn_tx or bn_ord ends it in the tag table. bn_ord reads neither report of bn_tx, which
+  // reach it only through tag_live, so they are left at rest. bn_tx drops no internal read.
+  assign alloc.tag_live = MAX_TAGS'(any_tag_live);
   assign alloc.tx_cancel = 1'b0;
   assign alloc.tx_cancel_tag = '0;
+  assign alloc.tx_sent = 1'b0;
+  assign alloc.tx_sent_tag = '0;
   assign egr.np_int_drop = 1'b0;
 
   always_ff @(posedge clk) begin

@@ -662,7 +662,7 @@ always_comb begin
       n_adm_q == n_hdr_q && n_take_q == n_pub_q && n_seen_q[0] == n_take_q &&
       n_seen_q[1] == n_take_q && n_seen_q[2] == n_take_q && n_seen_q[3] == n_take_q &&
       n_fetch_q == n_take_q && n_retired_q == n_take_q && n_rs_q[0] == n_take_q &&
-      n_rs_q[1] == n_take_q && n_rs_q[2] == n_take_q && !np_out.valid;
+      n_rs_q[1] == n_take_q && n_rs_q[2] == n_take_q && !dut.u_rd_np.out_valid_q;
   drained_cpl = c_we_q == c_pub_q && c_seen_q[0] == c_we_q && c_seen_q[1] == c_we_q &&
       c_seen_q[2] == c_we_q && c_seen_q[3] == c_we_q && c_fetch_q == c_we_q &&
       c_ret_q == c_we_q && c_rs_q[0] == c_we_q && c_rs_q[1] == c_we_q && c_rs_q[2] == c_we_q &&

@@ -51,6 +51,7 @@ module bn_ord_fv
     input logic any_p_sent,
     input logic any_alloc_ready,
     input logic [1:0] any_alloc_tag,
+    input logic [3:0] any_tag_live,
     input logic any_slot,
     input logic any_contain,
     input logic any_bme,
@@ -560,6 +561,7 @@ module bn_ord_fv
   logic p_out_take;
   logic np_out_take;
   logic np_refused;
+  logic np_withdrawn;
   logic cpl_out_take;
 
   assign p_out_take = p_out.valid && p_out.ready && p_out.sop;
@@ -574,11 +576,18 @@ module bn_ord_fv
   assign egr.take_class = CLS_P;
   assign egr.take_data = '0;
 
-  // Every granted tag stays in use and bn_tx drops nothing
-  assign alloc.tag_live = '1;
+  // Any granted tag may leave use in any cycle, as a timeout, a link-down flush or a cancel
+  // by bn_tx or bn_ord ends it in the tag table. bn_ord reads neither report of bn_tx, which
+  // reach it only through tag_live, so they are left at rest. bn_tx drops no internal read.
+  assign alloc.tag_live = MAX_TAGS'(any_tag_live);
   assign alloc.tx_cancel = 1'b0;
   assign alloc.tx_cancel_tag = '0;
+  assign alloc.tx_sent = 1'b0;
+  assign alloc.tx_sent_tag = '0;
   assign egr.np_int_drop = 1'b0;
+
+  // A forwarded read whose tag left use is withdrawn from the output and never leaves
+  assign np_withdrawn = dut.u_rd_np.withdraw;
 
   always_ff @(posedge rd_clk) begin
     if (rd_rst) begin
@@ -596,7 +605,7 @@ module bn_ord_fv
           SERIAL_W'(egr.p_sent);
       p_gone_q <= p_gone_q + SERIAL_W'(egr.p_sent) + SERIAL_W'(rd_drop);
       p_out_count_q <= p_out_count_q + SERIAL_W'(p_out_take) + SERIAL_W'(rd_drop);
-      np_out_count_q <= np_out_count_q + SERIAL_W'(np_out_take || np_refused);
+      np_out_count_q <= np_out_count_q + SERIAL_W'(np_out_take || np_refused || np_withdrawn);
       cpl_out_count_q <= cpl_out_count_q + SERIAL_W'(cpl_out_take);
     end
   end
@@ -660,6 +669,37 @@ module bn_ord_fv
         assert (lane_out_count[lane] != lane_written[lane]);
         assert (ghost_met(lane, lane_out_count[lane]));
       end
+    end
+  end
+
+  // A forwarded read is offered to bn_tx only while its tag has stayed live in
+  // every cycle since its grant
+  logic [3:0] tag_left_q;
+  logic [1:0] np_out_tag;
+  logic np_out_fwd;
+
+  assign np_out_tag = dut.u_rd_np.out_meta.bridge_tag[1:0];
+  assign np_out_fwd = dut.u_rd_np.out_valid_q && dut.u_rd_np.out_meta.route != ROUTE_INT;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst) begin
+      tag_left_q <= '0;
+    end else begin
+      for (int tag = 0; tag < 4; tag++) begin
+        if (alloc.valid && alloc.ready && !alloc.refuse && any_alloc_tag == 2'(tag)) begin
+          tag_left_q[tag] <= 1'b0;
+        end else if (!any_tag_live[tag]) begin
+          tag_left_q[tag] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (check && CHECKS[2] && np_out_fwd) begin
+      assert (dut.u_rd_np.out_meta.bridge_tag == TAG_IDX_W'(np_out_tag));
+      assert (dut.u_rd_np.out_dead_q == tag_left_q[np_out_tag]);
+      if (np_out.valid) assert (!tag_left_q[np_out_tag]);
     end
   end
 
@@ -1736,7 +1776,7 @@ module bn_ord_fv
           assert (np_admitted_q - np_headers_q <= SERIAL_W'(NP_DEPTH));
           assert (np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2] <=
                   SERIAL_W'(NP_DEPTH));
-          assert (np_retired == np_out_count_q + SERIAL_W'(np_out.valid));
+          assert (np_retired == np_out_count_q + SERIAL_W'(dut.u_rd_np.out_valid_q));
 
           // Write half
           assert (dut.u_wr.np_open_q == NP_CW'(np_admitted_q - np_headers_q));
@@ -1770,7 +1810,7 @@ module bn_ord_fv
             assert (np_head_meta.route == ROUTE_FWD || np_head_meta.route == ROUTE_INT);
           end
           if (dut.u_rd_np.state_q == NP_ALLOC) begin
-            assert (!np_out.valid);
+            assert (!dut.u_rd_np.out_valid_q);
             assert (dut.u_np_clr.cleared_q[dut.u_rd_np.head_idx_q]);
           end
           if (np_out.valid) begin
