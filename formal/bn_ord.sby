@@ -7,6 +7,12 @@ contain
 hold
 deep_two
 deep_cover
+legal_one
+legal_two
+legal_stopped
+legal_contain
+legal_hold
+legal_cover
 
 [options]
 cover: mode cover
@@ -31,6 +37,21 @@ deep_cover: mode cover
 deep_cover: vcd off
 deep_cover: depth 150
 deep_cover: multiclock on
+legal_one: mode bmc
+legal_one: depth 36
+legal_two: mode bmc
+legal_two: depth 52
+legal_two: multiclock on
+legal_stopped: mode bmc
+legal_stopped: depth 46
+legal_stopped: multiclock on
+legal_contain: mode bmc
+legal_contain: depth 34
+legal_hold: mode bmc
+legal_hold: depth 40
+legal_cover: mode cover
+legal_cover: vcd off
+legal_cover: depth 48
 
 [engines]
 cover: smtbmc --nomem bitwuzla
@@ -41,6 +62,12 @@ contain: abc bmc3
 hold: abc bmc3
 deep_two: abc bmc3
 deep_cover: smtbmc --nomem bitwuzla
+legal_one: abc bmc3
+legal_two: abc bmc3
+legal_stopped: abc bmc3
+legal_contain: abc bmc3
+legal_hold: abc bmc3
+legal_cover: smtbmc --nomem bitwuzla
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
@@ -51,6 +78,12 @@ contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -U SYNTHESIS -f 
 hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 deep_two: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
 deep_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G COVER=2 -G CHECKS=0 -G DATA_W=512 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=12 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_one: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_two: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_stopped: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+legal_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]

@@ -434,12 +434,20 @@ module bn_ord_fv
   end
 
   // Posted writes that an NP or Cpl must see gone, kept beside the queues by
-  // serial number. Serial numbers wrap, so a need is compared with the gone
-  // count only while the two lie within one posted queue of each other, and a
-  // need once met stays met. Otherwise an entry that waits while half the
-  // serial space goes by would read as not yet met.
-  localparam int unsigned GHOST_DEPTH = 4;
+  // serial number, with a slot for every entry of a lane's queue and output
+  // stage. Serial numbers wrap, so a need is compared with the gone count only
+  // while the two lie within one posted queue of each other, and a need once
+  // met stays met. Otherwise an entry that waits while half the serial space
+  // goes by would read as not yet met.
+  localparam int unsigned LANE_MAX = (NP_DEPTH > CPL_HDR_DEPTH) ? NP_DEPTH : CPL_HDR_DEPTH;
+  localparam int unsigned GHOST_DEPTH = 2 ** $clog2(LANE_MAX + 1);
   localparam int unsigned GHOST_W = $clog2(GHOST_DEPTH);
+
+  initial begin
+    if (GHOST_W > SERIAL_W) begin
+      $error("bn_ord_fv: the lane serial numbers are narrower than the ghost slots");
+    end
+  end
 
   // The non-posted and completion ghosts share their code, one lane each
   localparam int unsigned NP_LANE = 0;
