@@ -465,11 +465,13 @@ time, each limited to 1,800 CPU-seconds. The bn_ord harness has 4 posted header
 slots, 40 posted and 40 completion data beats, and 2 non-posted and 2
 completion header slots. The last two are below the minimum of the parameter
 table, which the RTL accepts, so the non-posted and completion pointers and
-counts wrap after few TLPs. The cover run of bn_ord uses a 256-bit data bus
-with 16-beat data queues, so both data queues fill within its depth. A proof
-holds in every reachable state. A bounded check covers every trace up to its
-depth in solver steps, and a two-clock step is half a clock period. A cover
-run must reach each of its cover statements within its depth. A run that
+counts wrap after few TLPs. The runs named legal_* repeat those runs with 8
+non-posted and 6 completion header slots, the smallest that the table allows.
+The cover runs of bn_ord use a 256-bit data bus with 16-beat data queues, so
+both data queues fill within their depth. A proof holds in every reachable
+state. A bounded check covers every trace up to its depth in solver steps,
+and a two-clock step is half a clock period. A cover run must reach each of
+its cover statements within its depth. A run that
 fails, times out or ends undecided fails the target. A run named in
 ``dv/tests/known_issues.txt`` may end with a counterexample, and it is then
 listed apart.
@@ -477,16 +479,22 @@ listed apart.
 ============ ============== ====== ================ ======== ======================================================================
 Harness      Task           Mode   Engine           Depth    Properties
 ============ ============== ====== ================ ======== ======================================================================
-bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, also under cancels of any tag at any time, owned and free tags add up to NUM_TAGS
-bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles of its grant or departure when the output is always taken, and a read that left times out no sooner than 7 ticks later
+bn_npt       tags           prove  smtbmc yices     k = 4    Tags granted only from the free list and freed exactly once, also under cancels of any tag at any time and the take and drop reports of bn_tx, owned and free tags add up to NUM_TAGS
+bn_npt       age            bmc    abc bmc3         46       An owned tag returns within 28 cycles of its grant or departure when the output is always taken, a read that left times out no sooner than 7 ticks later, and a read that bn_tx drops at least a cycle before its tag times out ends with the UR completion and no timeout
 bn_npt       contain        bmc    abc bmc3         36       Owed completions leave within stored lines plus NUM_TAGS plus 5 ready cycles of link down
-bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps
-bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, and the in-flight bounds hold
+bn_npt       cover          cover  smtbmc bitwuzla  26       Every tag and line in use, a tag ended and granted again, the free-list index wraps, a drop report of bn_tx in the cycle its tag times out and in the cycle after
+bn_ord       one_clock      prove  smtbmc bitwuzla  k = 1    One clock, one reset: P, NP and Cpl each leave once and in order, NP and Cpl wait for the P they must follow (IDO, RO), a P with a free output leaves within 8 cycles, a forwarded read is offered only while its tag has stayed live since its grant, and the in-flight bounds hold
 bn_ord       two_clock      bmc    abc bmc3         52       P, NP and Cpl leave once and in order and NP and Cpl wait for the P they must follow, with two clocks of ratio at most 3
 bn_ord       stopped_clock  bmc    abc bmc3         46       The same with either clock free to stop, no read half runs before its write half leaves reset
 bn_ord       contain        bmc    abc bmc3         34       Ordering up to and through containment
 bn_ord       hold           bmc    abc bmc3         40       After a reset request the read half stops within 16 of its cycles
 bn_ord       cover          cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
+bn_ord       legal_contain  bmc    abc bmc3         34       The properties of contain at 8 non-posted and 6 completion header slots
+bn_ord       legal_hold     bmc    abc bmc3         40       The property of hold at the same size
+bn_ord       legal_cover    cover  smtbmc bitwuzla  48       Outside CI: the covers of cover at the same size
+bn_ord       legal_one      bmc    abc bmc3         36       Outside CI: the properties of one_clock at the same size
+bn_ord       legal_two      bmc    abc bmc3         52       Outside CI: the properties of two_clock at the same size
+bn_ord       legal_stopped  bmc    abc bmc3         46       Outside CI: the properties of stopped_clock at the same size
 bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
 bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
 bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
@@ -499,14 +507,34 @@ bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio a
 bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties
 bn_ord_hold  duration       prove  abc pdr          none     Outside CI, not run to the end: the properties of two_clock, the bound among them, with no depth limit
-bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
+bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues, tags leaving use in any cycle: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_ord_drain bound_cpl      bmc    abc bmc3         67       Outside CI, not run to the end: from every state that meets the invariants at the cycle the link goes down, the completion lane is empty within its share of the local bound
 bn_ord_drain bound_pn       bmc    abc bmc3         67       Outside CI, not run to the end: the same for the posted and non-posted lane
 bn_ord_drain short          bmc    abc bmc3         40       Outside CI, expected to fail: from the same start states, the queues still busy 36 cycles after the link goes down
-bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots: each is taken in the cycle it is offered, and the refusal queue never overflows
-bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment
+bn_npt_drain refuse         prove  abc pdr          none     Reads refused at any time against held slots, granted reads taken and dropped at the port in any cycle: each refusal is taken in the cycle it is offered, and the refusal queue never overflows
+bn_npt_drain cover          cover  smtbmc bitwuzla  40       Owed completions still held after 24 ready cycles of containment, and a drop report of bn_tx for a busy tag in the cycle of the flush
 ============ ============== ====== ================ ======== ======================================================================
+
+The bn_npt and bn_npt_drain harnesses drive the take and drop reports of
+bn_tx to the tag table under the rules that bn_tx keeps, and no others. A
+granted read is held at the port until its first beat is taken, bn_tx drops
+it, bn_ord cancels it or its tag leaves use. A held read can be taken in any
+cycle outside containment, because a first beat starts only after a cycle of
+L0. It can be dropped in any cycle, including the one in which its tag times
+out or the link-down flush starts, but it is never taken and dropped in one
+cycle. A drop is reported in the next cycle, and only for a read whose tag
+stayed live up to the cycle before the drop, because bn_tx drops a read whose
+tag left use without a report. Held reads leave in any order, which includes
+the queue order of bn_tx. bn_ord reads neither report. They reach it only
+through the live bits of the tags, which the bn_ord and bn_ord_drain
+harnesses leave free in every cycle, so any granted tag can leave use at any
+time, as a timeout, a flush or a cancel makes it. A forwarded read whose tag
+left use is withdrawn from bn_ord's output and counted as gone. Two faults,
+each applied to a copy of the RTL, show that these checks can fail: a tag
+table in which a timeout wins over a cancel in the same cycle fails the age
+run of bn_npt at step 25, and a bn_ord that keeps offering a read whose tag
+left use fails the contain run of bn_ord at step 29.
 
 The tags proof is strengthened by invariants proved with it: a tag is owned
 exactly when its state is not free, the number of free tags equals the fill of
@@ -576,6 +604,19 @@ checked in CI by simulation only (a_np_after_p, a_cpl_after_p). The bounds of
 bn_npt are bounded checks as well. The proofs run with QUIET_CYCLES at 2,
 because the default quiet period would put the first TLP beyond every bounded
 depth.
+
+At 8 non-posted and 6 completion header slots, legal_cover reaches all three header queues full at step 28, both data queues full at
+step 35 and every header read pointer wrapped at step 41. The bounded runs of
+that size therefore see full queues but no wrap of the non-posted and
+completion pointers, which the runs at 2 slots cover. The one-clock proof has
+no version at that size, because its invariants are written for queues of 2
+slots. At 8 slots in both lanes its induction step fails on the age bound of
+an order word in the completion crossing, so legal_one checks the one-clock
+properties, the posted wait among them, as a bounded run to depth 36. Run to
+depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
+alone taking 200. On the shared machine legal_one passed in 49 CPU-seconds,
+legal_two in 231, legal_stopped in 104 and legal_cover in 41, and the CI runs
+legal_contain and legal_hold in 25 and 7.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
@@ -710,6 +751,11 @@ bound_cpl   Stopped after 5,400 s               5,400      No counterexample in 
 bound_pn    Stopped by hand                     4,976      About 28 CPU-minutes, frame 60 (the busy bit at cycle 59) undecided
 short       Passed, counterexample as expected  509        The queues still busy at cycle 36
 =========== =================================== ========== ==========================================================
+
+On the present RTL, with tags leaving use in any cycle, short passed again
+with its counterexample at frame 37, in 112 CPU-seconds and 121 s of wall
+clock on a machine loaded to about 16 on 8 cores. bound_cpl and bound_pn were
+not run again.
 
 Two other ways to the posted and non-posted lane were tried and are not
 kept. Bounded runs in stages, with the write half quiet by cycle 24 and the
