@@ -491,8 +491,8 @@ bn_ord       hold           bmc    abc bmc3         40       After a reset reque
 bn_ord       cover          cover  smtbmc bitwuzla  36       All three header queues full, every header read pointer wrapped, both data queues full
 bn_ord       legal_contain  bmc    abc bmc3         34       The properties of contain at 8 non-posted and 6 completion header slots
 bn_ord       legal_hold     bmc    abc bmc3         40       The property of hold at the same size
-bn_ord       legal_cover    cover  smtbmc bitwuzla  48       Outside CI: the covers of cover at the same size
-bn_ord       legal_one      bmc    abc bmc3         36       Outside CI: the properties of one_clock at the same size
+bn_ord       legal_cover    cover  smtbmc bitwuzla  48       The covers of cover at the same size
+bn_ord       legal_one      bmc    abc bmc3         36       The properties of one_clock at the same size
 bn_ord       legal_two      bmc    abc bmc3         52       Outside CI: the properties of two_clock at the same size
 bn_ord       legal_stopped  bmc    abc bmc3         46       Outside CI: the properties of stopped_clock at the same size
 bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
@@ -614,9 +614,12 @@ slots. At 8 slots in both lanes its induction step fails on the age bound of
 an order word in the completion crossing, so legal_one checks the one-clock
 properties, the posted wait among them, as a bounded run to depth 36. Run to
 depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
-alone taking 200. On the shared machine legal_one passed in 49 CPU-seconds,
-legal_two in 231, legal_stopped in 104 and legal_cover in 41, and the CI runs
-legal_contain and legal_hold in 25 and 7.
+alone taking 200. On the shared machine the CI runs legal_one, legal_contain,
+legal_hold and legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and
+legal_two and legal_stopped, which run outside CI, in 231 and 104. The whole
+``make formal`` took 587 CPU-seconds for its 27 runs, one at a time, against
+585 for the 23 runs before the transmit reports and these runs were added,
+measured back to back.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data

@@ -115,7 +115,7 @@ present RTL unless the row says otherwise. The targets are the requirements' fig
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.4% of lines (1,475 of 1,546), 93.3% of branches (2,887 of 3,094), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 25 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 40 | `make formal` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 27 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, all 27 rows | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different, on bn_npt_tags before the age restart, not run again | `make mutants-eqy` |
@@ -227,8 +227,8 @@ not passed on every unit and the top-level netlist misses hold before placement.
   in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl
   order, loss and duplication are bounded at 52 steps. Most bn_ord runs in CI use 2 non-posted
   and 2 completion header slots, below the parameter table's minimum. At the minimum (8 and 6)
-  CI runs only contain and hold, the other runs of that size are bounded runs of
-  `make formal-deep`, and the one-clock induction has no version at that size.
+  the one-clock properties are a bounded run of 36 steps, not an induction, and the two-clock
+  and stopped-clock runs of that size are in `make formal-deep`.
 - Formal time limit: a formal run is stopped at 1,800 CPU-seconds (FORMAL_TIMEOUT) or at four
   times that in wall clock.
 - CI time: `.ci/run` used 3,632 CPU-seconds on eight cores, so it needs at least 30.3 minutes
