@@ -616,10 +616,8 @@ properties, the posted wait among them, as a bounded run to depth 36. Run to
 depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
 alone taking 200. On the shared machine the CI runs legal_one, legal_contain,
 legal_hold and legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and
-legal_two and legal_stopped, which run outside CI, in 231 and 104. The whole
-``make formal`` took 587 CPU-seconds for its 27 runs, one at a time, against
-585 for the 23 runs before the transmit reports and these runs were added,
-measured back to back.
+legal_two and legal_stopped, which run outside CI, in 231 and 104. The 27
+runs of ``make formal`` took 587 CPU-seconds in all, run one at a time.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
