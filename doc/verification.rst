@@ -609,10 +609,13 @@ At 8 non-posted and 6 completion header slots, legal_cover reaches all three hea
 step 35 and every header read pointer wrapped at step 41. The bounded runs of
 that size therefore see full queues but no wrap of the non-posted and
 completion pointers, which the runs at 2 slots cover. The one-clock proof has
-no version at that size, because its invariants are written for queues of 2
-slots. At 8 slots in both lanes its induction step fails on the age bound of
-an order word in the completion crossing, so legal_one checks the one-clock
-properties, the posted wait among them, as a bounded run to depth 36. Run to
+no version at that size, because its invariants are written for small queues.
+The ghost serial numbers of the non-posted and completion lanes are 4 bits
+wide, the width of the posted count, and the chain of a lane's counts from
+written to released can span more than that range with 8 slots, so the
+induction step fails at length 1 with 8 slots in both lanes. legal_one
+therefore checks the one-clock properties, the posted wait among them, as a
+bounded run to depth 36. Run to
 depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
 alone taking 200. On the shared machine the CI runs legal_one, legal_contain,
 legal_hold and legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and
