@@ -611,9 +611,10 @@ that size therefore see full queues but no wrap of the non-posted and
 completion pointers, which the runs at 2 slots cover. The one-clock proof has
 no version at that size, because its invariants are written for small queues.
 The ghost serial numbers of the non-posted and completion lanes are 4 bits
-wide, the width of the posted count, and the chain of a lane's counts from
-written to released can span more than that range with 8 slots, so the
-induction step fails at length 1 with 8 slots in both lanes. legal_one
+wide, the width of the posted count. With 8 slots the bounds on the links of
+a lane's chain of counts, from written to released, add up to more than that
+range, so the chain no longer rules out a wrapped count, and the induction
+step fails at length 1 with 8 slots in both lanes. legal_one
 therefore checks the one-clock properties, the posted wait among them, as a
 bounded run to depth 36. Run to
 depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
