@@ -605,23 +605,26 @@ bn_npt are bounded checks as well. The proofs run with QUIET_CYCLES at 2,
 because the default quiet period would put the first TLP beyond every bounded
 depth.
 
-At 8 non-posted and 6 completion header slots, legal_cover reaches all three header queues full at step 28, both data queues full at
-step 35 and every header read pointer wrapped at step 41. The bounded runs of
-that size therefore see full queues but no wrap of the non-posted and
-completion pointers, which the runs at 2 slots cover. The one-clock proof has
-no version at that size, because its invariants are written for small queues.
-The ghost serial numbers of the non-posted and completion lanes are 4 bits
-wide, the width of the posted count. With 8 slots the bounds on the links of
-a lane's chain of counts, from written to released, add up to more than that
-range, so the chain no longer rules out a wrapped count, and the induction
-step fails at length 1 with 8 slots in both lanes. legal_one
-therefore checks the one-clock properties, the posted wait among them, as a
-bounded run to depth 36. Run to
-depth 48, it had cleared 37 steps after about 360 CPU-seconds, the last step
-alone taking 200. On the shared machine the CI runs legal_one, legal_contain,
-legal_hold and legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and
-legal_two and legal_stopped, which run outside CI, in 231 and 104. The 27
-runs of ``make formal`` took 587 CPU-seconds in all, run one at a time.
+At 8 non-posted and 6 completion header slots, legal_cover reaches all three
+header queues full at step 28, both data queues full at step 35 and every
+header read pointer wrapped at step 41. The one-clock bounded runs of that
+size (legal_one to 36 steps, legal_contain to 34) therefore reach full queues
+but no wrap of the non-posted and completion pointers, and the two-clock runs
+of that size reach neither. The runs at 2 slots cover both.
+
+The one-clock proof has no version at that size, because its invariants are
+written for small queues. The ghost serial numbers of the non-posted and
+completion lanes are 4 bits wide, the width of the posted count. With 8 slots
+the bounds on the links of a lane's chain of counts, from written to
+released, add up to more than that range, so the chain no longer rules out a
+wrapped count, and the induction step fails at length 1 with 8 slots in both
+lanes. legal_one therefore checks the one-clock properties, the posted wait
+among them, as a bounded run to depth 36. Run to depth 48, it had cleared 37
+steps after about 360 CPU-seconds, the last step alone taking 200. On the
+shared machine the CI runs legal_one, legal_contain, legal_hold and
+legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
+legal_stopped, which run outside CI, in 231 and 104. The 27 runs of ``make
+formal`` took 587 CPU-seconds in all, run one at a time.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
