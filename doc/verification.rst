@@ -608,9 +608,9 @@ depth.
 At 8 non-posted and 6 completion header slots, legal_cover reaches all three
 header queues full at step 28, both data queues full at step 35 and every
 header read pointer wrapped at step 41. The one-clock bounded runs of that
-size (legal_one to 36 steps, legal_contain to 34) therefore reach full queues
-but no wrap of the non-posted and completion pointers, and the two-clock runs
-of that size reach neither. The runs at 2 slots cover both.
+size (legal_one to 36 steps, legal_contain to 34) can therefore reach full
+queues but no wrap of the non-posted and completion pointers, which the runs
+at 2 slots cover.
 
 The one-clock proof has no version at that size, because its invariants are
 written for small queues. The ghost serial numbers of the non-posted and
