@@ -687,9 +687,10 @@ together failed two_clock at step 47: the start-up handshake took 17 cycles of
 each clock with the two clocks nearly equal. The present version ends that wait
 at once when the other side's reset overlapped this side's, and passes. The
 bound with two clocks and no depth limit is the task duration of
-``make formal-deep`` (PDR, the two_clock harness). One try ran 12 minutes of
-wall clock beside other work without closing and was stopped, so it has no
-result yet.
+``make formal-deep`` (PDR, the two_clock harness). On the present RTL it was
+stopped at its limit of 5,400 CPU-seconds (5,716 s of wall clock beside other
+work). PDR proved the six safety properties of the run within frame 39, and
+the bound itself was still open at frame 41, so it has no result yet.
 
 Link-down drain bounds
 ----------------------
