@@ -763,8 +763,10 @@ short       Passed, counterexample as expected  509        The queues still busy
 
 On the present RTL, with tags leaving use in any cycle, short passed again
 with its counterexample at frame 37, in 112 CPU-seconds and 121 s of wall
-clock on a machine loaded to about 16 on 8 cores. bound_cpl and bound_pn were
-not run again.
+clock on a machine loaded to about 16 on 8 cores. bound_cpl, run again with
+a limit of 1,500 CPU-seconds, found no counterexample in frames 0 to 65 within
+its first 381 s and was stopped in frame 66, so the empty lane at cycle 65 is
+still undecided. bound_pn was not run again.
 
 Two other ways to the posted and non-posted lane were tried and are not
 kept. Bounded runs in stages, with the write half quiet by cycle 24 and the
