@@ -227,8 +227,10 @@ not passed on every unit and the top-level netlist misses hold before placement.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
   invariants are proved at the smallest queues. The deep runs of `make formal-deep` (the
   completion and posted lane bounds, 150-step two-clock runs and the handshake bound without a
-  depth limit) have no result. The handshake bound ran 5,400 CPU-seconds on the present RTL
-  without closing, and the others ran on earlier RTL. bn_npt's delivery bound is checked
+  depth limit) have no result. On the present RTL the handshake bound ran 5,400 CPU-seconds
+  without closing, and the completion lane bound found no counterexample to frame 65 in 1,500
+  CPU-seconds and was stopped undecided. The posted lane bound and the 150-step runs ran on
+  earlier RTL only. bn_npt's delivery bound is checked
   in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl
   order, loss and duplication are bounded at 52 steps. Most bn_ord runs in CI use 2 non-posted
   and 2 completion header slots, below the parameter table's minimum. At the minimum (8 and 6)
