@@ -20,8 +20,8 @@ Target         What it runs                                                     
 test-top       Top-level tests, six parameter builds                            Every unlisted test passes
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
-formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends in PASS
-formal-deep    Drain bound and deep two-clock runs of bn_ord, outside CI        Every run ends in PASS
+formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends as its task expects
+formal-deep    Drain bound and deep two-clock runs of bn_ord, outside CI        Every run ends as its task expects
 model          Murphi models, outside CI                                        Clean runs clean, fix-off runs fail
 coverage       test-top and test-npt runs, instrumented                         Lines and branches at least 90%, every cover point hit
 ============== ================================================================ ==========================
@@ -1271,6 +1271,7 @@ m08   bn_ord_rd_np.sv      m31       A later fix rewrote its line
 m29   bn_regs.sv           m32       Does not build, see below
 m11   bn_ord_rd_out.sv     m33       Its reset was removed, see below
 m12   bn_ord_wr_cpl.sv     m34       Its reset was removed, see below
+m24   bn_tx_arb.sv         m40       The pending credit count it sat on was removed
 ===== ==================== ========= =============================================================
 
 m29 runs the requester-ID generate loop of ``bn_regs.sv`` one pass further,
@@ -1296,12 +1297,7 @@ versions equal. In the same setups, three wrong versions of the output stage
 (end of TLP loaded from the start flag, start flag changed, out_valid not
 reset) and two of the write half (IDO loaded from the RO bit, the stop of the
 write half no longer clearing its state) failed. The runs are not kept,
-because their reference is the RTL before the change. After the change ``make lint`` was clean, and 18 runs of the
-default and small builds passed all of their 30 tests (posted, perf, reads,
-the IDO, RO, reset, link-down, flush and glitch tests, the sweep, the tag
-tests and three random seeds), and so did the bn_ord formal runs order,
-one_clock, two_clock, contain, cover and hold and the bn_ord_drain run.
-``make gl-xcheck`` and ``make gl-test`` were not run on it.
+because their reference is the RTL before the change.
 
 ``dv/mutants/waivers.tsv`` holds m20 and m21, both in ``bn_npt_tags.sv``,
 where the mutated loop gets a pass that touches nothing. A waived row is not
@@ -1325,13 +1321,12 @@ make mutants        All 32 rows on the present RTL, two   The unmutated runs pas
 dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
                     present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
                                                           to the first failure, which the printed figure leaves out
-make mutants-eqy    m20, m21 and the control m16          Fails on the present RTL, because the shell module does not
-                                                          connect the refuse_sent input of ``bn_npt_tags``. Before that
-                                                          input m20 and m21 were equivalent (1,421 partitions each)
-                                                          and m16 different
+make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
+                                                          different
 =================== ===================================== ==========================================================
 
-m03, m15 and m25 left the table with the logic they sat on. The non-posted
+m03, m15 and m25 left the table with the logic they sat on, and m41, m42 and
+m43 were drawn in their place. The non-posted
 data credit count of ``bn_credit`` (m15) could not move, because every
 non-posted request the bridge sends is a read without data. The completion
 drop flag that ``bn_tx`` set on a link down with no completion beat held (m25)

@@ -250,42 +250,29 @@ module bn_rx
   always_ff @(posedge clk) begin
     if (rst) begin
       lnd_valid_q <= 1'b0;
-      lnd_cls_q <= CLS_P;
-      lnd_sop_q <= 1'b0;
-      lnd_eop_q <= 1'b0;
-      lnd_dw_count_q <= '0;
-      lnd_bar_q <= BAR_NONE;
-      lnd_len_bad_q <= 1'b0;
-      lnd_write_q <= 1'b0;
-      lnd_wsop_q <= 1'b0;
-      lnd_weop_q <= 1'b0;
     end else begin
       lnd_valid_q <= land;
-      if (land) begin
-        lnd_cls_q <= take_cls;
-        lnd_sop_q <= beat_start;
-        lnd_eop_q <= rx.eop;
-        lnd_dw_count_q <= rx.dw_count;
-        lnd_len_bad_q <= rx.eop && len_bad;
-        lnd_write_q <= p_take && beat_in_resv;
-        lnd_wsop_q <= beat_idx == '0;
-        lnd_weop_q <= beat_idx == BEAT_IDX_W'(beat_resv - 1'b1);
-      end
-      if (beat_start) begin
-        lnd_bar_q <= rx.bar;
-      end
     end
   end
 
-  // Wide data is not reset, valids qualify it
-  // The forward flag is not reset either. Only the landed valid reads it, and the first beat that
-  // lands after reset opens a TLP and so writes the flag in the same cycle.
+  // The landed fields are not reset. Only the landed valid qualifies them, and the first beat
+  // that lands after reset opens a TLP and so writes every field in the cycle it raises that
+  // valid.
   always_ff @(posedge clk) begin
     if (land) begin
+      lnd_cls_q <= take_cls;
+      lnd_sop_q <= beat_start;
+      lnd_eop_q <= rx.eop;
       lnd_data_q <= rx.data;
+      lnd_dw_count_q <= rx.dw_count;
+      lnd_len_bad_q <= rx.eop && len_bad;
+      lnd_write_q <= p_take && beat_in_resv;
+      lnd_wsop_q <= beat_idx == '0;
+      lnd_weop_q <= beat_idx == BEAT_IDX_W'(beat_resv - 1'b1);
     end
     if (beat_start) begin
       lnd_hdr_q <= rx.hdr;
+      lnd_bar_q <= rx.bar;
       lnd_cpl_fwd_q <= cpl_take && port_cpl_fwd;
     end
   end

@@ -162,7 +162,7 @@ the same file serves both corners.
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
 | bn_rx, full size | 5,941 | passed: every net routed, 0 DRC violations, 22 hold buffers | +388.7 ps, +43.4 ps | +749.2 ps, +22.7 ps | 40 minutes, 9.7 GB |
-| bn_tx, full size | not run on the present RTL and constraints | | | | |
+| bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,127 | passed: every net routed, 0 DRC violations, 1,625 hold buffers | +140.1 ps, +51.9 ps | +629.9 ps, +11.4 ps | 55 minutes on three threads, 12.2 GB |
 | bn_ord, full size | 49,544 | failed: detailed routing ran out of memory at 18.8 GB on three threads, half way through its first pass, with 2,387 violations open. Global routing passed, with 344 hold buffers added | +3.7 ps, +19.6 ps after global routing | not read | 21 minutes of detailed routing |
 
