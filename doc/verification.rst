@@ -1272,6 +1272,11 @@ m29   bn_regs.sv           m32       Does not build, see below
 m11   bn_ord_rd_out.sv     m33       Its reset was removed, see below
 m12   bn_ord_wr_cpl.sv     m34       Its reset was removed, see below
 m24   bn_tx_arb.sv         m40       The pending credit count it sat on was removed
+m03   bn_rx.sv             m41       Its reset was removed, see below
+m15   bn_credit.sv         m42       Its logic was removed, see below
+m25   bn_tx.sv             m43       Its logic was removed, see below
+m41   bn_rx.sv             m44       Its reset was removed, see below
+m44   bn_rx.sv             m45       Its reset was removed, see below
 ===== ==================== ========= =============================================================
 
 m29 runs the requester-ID generate loop of ``bn_regs.sv`` one pass further,
@@ -1325,8 +1330,7 @@ make mutants-eqy    m20, m21 and the control m16          Passed on the present 
                                                           different
 =================== ===================================== ==========================================================
 
-m03, m15 and m25 left the table with the logic they sat on, and m41, m42 and
-m43 were drawn in their place. The non-posted
+m03, m15 and m25 left the table with the logic they sat on. The non-posted
 data credit count of ``bn_credit`` (m15) could not move, because every
 non-posted request the bridge sends is a read without data. The completion
 drop flag that ``bn_tx`` set on a link down with no completion beat held (m25)
@@ -1335,7 +1339,17 @@ until the port takes it, and the assertion ``a_cpl_open_held`` now checks that
 state in every top-level run. The completion forward flag of ``bn_rx`` (m03) is
 read only with the landed valid, and the first beat that lands after reset
 writes it in the same cycle as it raises that valid, so its reset value can
-never be seen and the flag joined the unreset first-beat fields.
+never be seen and the flag joined the unreset first-beat fields. m41 and m44
+changed the reset values of two more landed fields of ``bn_rx`` (the write
+flag and the end flag of the write stream), which are read only with the
+landed valid as well and were equivalent, so every landed field except the
+valid is now out of reset.
+
+The drawn replacements are named by a run that kills them: m40 (the shown
+count of a first beat never advances) by cpl_withdrawn_l1, m42 (completion
+data credits counted down) by random_edge, and m43 (a first beat withdrawn
+after one cycle) by tx_beats. small/sweep and default/credits, the runs that
+draw.sh names for their units, passed with them.
 
 Rows m35 to m39 were written to break the rule that one assertion of the
 transmit unit guards, so that the assertion is shown to fire on a faulty

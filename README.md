@@ -152,9 +152,9 @@ theirs from a register on the egress clock, because its holding buffers capture 
 clk_egr, whose tree a unit laid out alone builds apart from clk's. A unit leaves the hold of its
 port to port paths to the top, where `make synth` checks them. bn_ord keeps its data arrays in
 16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl` places by hand at the centre of a die
-of 194.4 um, set by its 7,321 pins. The flow here routes about 30,000 cells an hour, and a
-detailed route takes 2 to 15 GB. The fakeram and fakeregfile Liberty files have one corner, so
-the same file serves both corners.
+of 194.4 um, set by its 7,321 pins. The flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and
+bn_ord's more than 18.8 GB. The fakeram and fakeregfile Liberty files have one corner, so the
+same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
@@ -195,15 +195,15 @@ synthesis.
 Each line gives the open item and its reason. The block is not a release, because layout has
 not passed on every unit and the top-level netlist misses hold before placement.
 
-- Layout: bn_tx, bn_npt and bn_ord have not been laid out on the present RTL and constraints.
-  A layout of bn_tx takes about two hours and 15 GB and was not started, and the
-  bn_npt run was stopped in detailed routing.
-  bn_ord's detailed route grew past 17.6 GB at full size on earlier RTL, more than a layout can
-  take on this machine, and a smaller bn_ord cannot be laid out alone because its interface
-  ports keep their default widths. Synthesized alone with the present constraints, bn_ord
-  misses hold by 47.8 ps at input ports that feed the macro write pins, whose 50 ps hold time
-  exceeds the 22.2 ps input hold budget. The whole top cannot be laid out here at any size in
-  the parameter table.
+- Layout: bn_ord has no finished layout. Its detailed route ran out of memory in both tries at
+  full size, past 17.6 GB on earlier RTL and at 18.8 GB on three threads on the present RTL, half
+  way through its first pass. A smaller bn_ord cannot be laid out alone, because its interface
+  ports keep their default widths. Synthesized alone, bn_ord misses hold by 47.8 ps at the
+  input ports that feed the macro write pins, whose 50 ps hold time exceeds the 22.2 ps input
+  hold budget. On the present RTL its global route passed with +3.7 ps of setup and +19.6 ps
+  of hold slack at the slow corner, after the hold repair had added 344 buffers. The fast
+  corner was not read. bn_npt is laid out at the reduced size of its row only. The whole top
+  cannot be laid out here at any size in the parameter table.
 - Top hold before placement: `make synth` fails at both sizes on hold at the top-level outputs
   and at the macro pins (see Measured results), because their registers drive them without the
   hold buffers that only a layout of the top would add. No register pin misses hold.
