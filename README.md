@@ -80,7 +80,7 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets and on the macro branches |
-| `make test` | Register map test, bn_npt unit tests and the top-level tests in six builds, including 14 random seeds |
+| `make test` | Register map test, bn_npt unit tests and the top-level tests in six builds, including 15 random seeds |
 | `make test-random SEEDS=N` | N more random seeds on the default build (outside CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
@@ -101,29 +101,29 @@ Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 ## Measured results
 
 Every figure below was measured on this repository by the make target named beside it, on the
-present RTL unless the row says otherwise. The targets are the requirements' figures.
+present RTL unless the row says otherwise. The targets are the requirements' figures, and the
+performance rows are measured in the default build (DATA_W 512).
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Back-to-back 256-byte posted writes, both directions at link payload rate, clocks 0.5% apart, TX backpressure | at least 99% of offered | 99.95% both directions | `make test` (perf) |
 | Posted write, header in to first beat out | at most 24 egress cycles | 15.0 both directions | `make test` (perf) |
-| 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.6% | `make test` (read_perf) |
+| 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.8% | `make test` (read_perf) |
 | Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 9.9% (A ingress), B egress 8.6% | `make test` (power) |
-| Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.2% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
+| Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, six builds (the macro and narrow builds among them), with 14 random seeds | all pass | 128 passed, 0 failed | `make test` (test-top) |
+| Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 174 passed, 0 failed, none listed as a known issue | `make test` (test-top) |
 | Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.4% of lines (1,475 of 1,546), 93.3% of branches (2,887 of 3,094), 25 of 25 cover points hit | `make coverage` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 96.9% of lines (1,508 of 1,556), 96.9% of branches (3,010 of 3,106), 25 of 25 cover points hit | `make coverage` |
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 27 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, the 27 rows before m35 | every mutant killed or waived | 25 killed, 0 survived, 2 waived (m20, m21). m03, m15 and m25 left the table with the logic they sat on | `make mutants` |
-| Mutants m35 to m39, written for five assertions of the transmit unit | each killed by its assertion | 5 killed, by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up. At most 29 CPU-seconds a row, simulation included. The whole table has not been run with them | `dv/mutants/run.sh <row>` |
-| Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different, on bn_npt_tags before the age restart, not run again | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 549 s on eight otherwise idle cores, 3,632 CPU-seconds: simulation lane 2,707 (lint and test 1,567, mutants 1,139), proof lane 924 (formal 909). So at least 30.3 minutes on two cores, over the target. Not run on two cores | `.ci/run` |
+| Mutants, the whole table (30 drawn rows and five written for assertions of the transmit unit, m35 to m39) | every mutant killed or waived | 33 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up | `make mutants` |
+| Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 596 s on eight cores shared with a layout and two synthesis runs, 2,855 CPU-seconds: simulation lane 2,059 (lint and test 1,291, coverage 2, mutants 766), proof lane 796 (elab 10, formal 786). So at least 23.8 minutes on two cores. Not run on two cores | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,176 cells, 63,584 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +511.7 ps at the slow corner and +832.4 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,720 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 187,708 cells, 33,506 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +464.3 ps at the slow corner and +881.6 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 821 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -236,8 +236,9 @@ not passed on every unit and the top-level netlist misses hold before placement.
   and 2 completion header slots, below the parameter table's minimum. At the minimum (8 and 6)
   the one-clock properties are a bounded run of 36 steps, not an induction, and the two-clock
   and stopped-clock runs of that size are in `make formal-deep`.
-- CI time: `.ci/run` used 3,632 CPU-seconds on eight cores, so it needs at least 30.3 minutes
-  on two cores of its own, over the half hour. It has not been run to its end on two cores.
+- CI time: `.ci/run` used 2,855 CPU-seconds, so it needs at least 23.8 minutes on two cores of
+  its own if both lanes keep both cores busy. The CPU time of the formal runs and mutant rows
+  varies by up to a third between runs, and CI has not been run to its end on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
   under its write enable, and a four-state simulator can hold such a flop unknown through
