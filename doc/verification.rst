@@ -1094,21 +1094,20 @@ Results
 -------
 
 The last ``make coverage`` run, in CI on an 8-core machine, read the data of
-every top-level and unit run. Two small-build random seeds failed as a listed
-known issue and still contributed their data. Every cover point of the table
-was hit, and both totals are above 90%, so the target passed.
+every top-level and unit run. Every cover point of the table was hit, and both
+totals are above 90%, so the target passed.
 
 ========== ======================= ======
 Figure     Measured                Target
 ========== ======================= ======
-Lines      97.9% (1,048 of 1,071)  90%
-Branches   99.0% (2,299 of 2,322)  90%
-User       97.3% (71 of 73)        every cover point of the table hit
+Lines      96.9% (1,508 of 1,556)  90%
+Branches   96.9% (3,010 of 3,106)  90%
+User       93.8% (76 of 81)        every cover point of the table hit
 ========== ======================= ======
 
-The two unhit user points are copies of c_cbuf_full, one in a top-level
-parameter set and one in a bn_npt unit build. The point is hit in the other
-builds, which is what the cover point check counts.
+The five unhit user points are copies of c_cbuf_full in builds whose tests
+never fill the completion buffer. The point is hit in the other builds, which
+is what the cover point check counts.
 
 Synthesis checks
 ================
@@ -1428,20 +1427,19 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight otherwise idle cores, passed in 556 s and
-3,740 CPU-seconds, so it needs at least 32 minutes on two cores of its own,
-over the half hour that CI aims at. It has not been run to its end on two
-cores.
+tree with an empty HOME on eight cores shared with a layout and two synthesis
+runs, passed in 596 s and 2,855 CPU-seconds, so it needs at least 23.8 minutes
+on two cores of its own. It has not been run to its end on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  304      1,448   369, 70 and 111 passed, 0 failed
-coverage    1        1       Lines 1,153 of 1,173, branches 2,389 of 2,412, 25 of 25 cover points
-mutants     251      1,268   25 killed, 0 survived, 2 waived
-elab        14       14      Passed
-formal      393      1,009   23 passed, 0 failed
-whole run   556      3,740   Passed
+lint, test  373      1,291   369, 78 and 174 passed, 0 failed
+coverage    1        2       Lines 1,508 of 1,556, branches 3,010 of 3,106, 25 of 25 cover points
+mutants     222      766     33 killed, 0 survived, 2 waived
+elab        12       10      Passed
+formal      237      786     27 passed, 0 failed
+whole run   596      2,855   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the five top-level builds, the formal step and the
