@@ -204,11 +204,10 @@ array while the read enable is low.
 In ``make DV_CONFIGS=macro test-top`` every test of the macro build passed,
 and perf, read_perf, power and power_mixed gave the same figures as the
 default build (99.95% posted throughput both ways, a worst posted latency of
-15.0 cycles both ways, 90.6% of the read completion rate, worst enable duty
-9.9% in power and 12.2% in power_mixed). tx_stall saw 413 and 382 posted
+15.0 cycles both ways, 90.8% of the read completion rate, worst enable duty
+9.9% in power and 12.1% in power_mixed). tx_stall saw 413 and 382 posted
 beats and 474 and 462 completion beats stalled inside a TLP at sides A and
-B. The build took 173 CPU-seconds without a primed ccache, and its nine
-simulations about 30.
+B.
 
 bn_ord_data_chk, which every build carries, checks each data array against a
 shadow copy of its writes:
