@@ -1130,15 +1130,15 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 393,176                      187,708
+Cells                 392,928                      188,793
 Flops                 63,584                       33,506
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +511.7 ps                    +464.3 ps
-Setup, fast corner    +832.4 ps                    +881.6 ps
+Setup, slow corner    +527.1 ps                    +453.0 ps
+Setup, fast corner    +854.6 ps                    +832.0 ps
 Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,598 outputs,   -71.1 ps at 821 outputs,
-                      -21.6 ps at 3,720 macro pins -21.6 ps at 1,376 macro pins
+Hold, fast corner     -71.1 ps at 1,598 outputs,   -71.1 ps at 823 outputs,
+                      -21.6 ps at 3,704 macro pins -21.6 ps at 1,376 macro pins
 Crossing endpoints    471 each way, all excepted   470 each way, all excepted
 ===================== ============================ ============================
 

@@ -124,8 +124,8 @@ performance rows are measured in the default build (DATA_W 512).
 | Mutants, the whole table (30 drawn rows and five written for assertions of the transmit unit, m35 to m39) | every mutant killed or waived | 33 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 596 s on eight cores shared with a layout and two synthesis runs, 2,855 CPU-seconds: simulation lane 2,059 (lint and test 1,291, coverage 2, mutants 766), proof lane 796 (elab 10, formal 786). So at least 23.8 minutes on two cores. Not run on two cores | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,176 cells, 63,584 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +511.7 ps at the slow corner and +832.4 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,720 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 187,708 cells, 33,506 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +464.3 ps at the slow corner and +881.6 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 821 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 392,928 cells, 63,584 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +527.1 ps at the slow corner and +854.6 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,704 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 188,793 cells, 33,506 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +453.0 ps at the slow corner and +832.0 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
@@ -161,7 +161,7 @@ same file serves both corners.
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +794.4 ps, +48.5 ps | +917.0 ps, +30.7 ps | about 9 minutes |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
-| bn_rx, full size | 5,941 | passed: every net routed, 0 DRC violations, 22 hold buffers | +388.7 ps, +43.4 ps | +749.2 ps, +22.7 ps | 40 minutes, 9.7 GB |
+| bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,127 | passed: every net routed, 0 DRC violations, 1,625 hold buffers | +140.1 ps, +51.9 ps | +629.9 ps, +11.4 ps | 55 minutes on three threads, 12.2 GB |
 | bn_ord, full size | 49,544 | failed: detailed routing ran out of memory at 18.8 GB on three threads, half way through its first pass, with 2,387 violations open. Global routing passed, with 344 hold buffers added | +3.7 ps, +19.6 ps after global routing | not read | 21 minutes of detailed routing |
@@ -177,14 +177,14 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
-| u_rx_a, u_rx_b | 2,511 | 1,225 | 0 | 1,223 |
-| u_xlat_a, u_xlat_b | 7,821 and 7,813 | 1,254 | 0 | 1,111 |
+| u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,223 |
+| u_xlat_a, u_xlat_b | 7,819 and 7,920 | 1,254 | 0 | 1,111 |
 | u_ord_ab, u_ord_ba | 21,765 | 8,934 | 16 fakeregfile_64x64 | 5,187 |
-| u_npt_ab, u_npt_ba | 55,981 and 55,372 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
-| u_tx_a, u_tx_b | 29,958 and 29,850 | 7,286 | 0 | 6,939 |
-| u_regs_a, u_regs_b | 22,408 and 22,522 | 5,273 | 0 | 5,270 |
+| u_npt_ab, u_npt_ba | 55,996 and 55,535 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
+| u_tx_a, u_tx_b | 29,953 and 29,858 | 7,286 | 0 | 6,939 |
+| u_regs_a, u_regs_b | 22,492 and 22,438 | 5,273 | 0 | 5,270 |
 | u_pm_a, u_pm_b | 86 | 11 | 0 | 11 |
-| bn_top | 280,523 | 73,204 | 56 | 63,584 |
+| bn_top | 280,819 | 73,208 | 56 | 63,584 |
 
 The other 148 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
 catches, reset synchronizers and link-down registers, and flops that lost their names in
