@@ -112,9 +112,9 @@ performance rows are measured in the default build (DATA_W 512).
 | Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 9.9% (A ingress), B egress 8.6% | `make test` (power) |
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
-| Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 81 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
+| Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
 | Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 174 passed, 0 failed, none listed as a known issue | `make test` (test-top) |
-| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
+| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) and 52 seeds of all six builds with the random test's knobs at their edges (4000 to 4503, see the Bernina-NTB test plan) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
