@@ -69,13 +69,13 @@ CI runs `make lint test elab formal coverage mutants` through `.ci/run`, which i
 Debian serves of the tools it uses and passes with an empty HOME. It runs two lanes side by
 side. One runs lint, test, coverage and the whole mutant table, and the other runs elab and
 formal, so that the proofs keep both cores busy while the test builds wait on each other.
-Each lane stops at its own first failure, and a surviving mutant fails CI. `.ci/run` prints the
-wall and CPU time of every step and lane, and every top-level build, simulation, formal run and
-mutant row prints its own. `CI_MUTANTS=mutants-npt .ci/run` runs only the bn_npt rows of the
-table. A formal run is stopped after 1,800 CPU-seconds (FORMAL_TIMEOUT) or four times that in wall
-clock. The tools are
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache, rumur (Debian), Icarus
-Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
+Each lane stops at its own first failure, and a surviving mutant fails CI. The two waived rows
+are listed but not simulated, and `make mutants-eqy` proves them equivalent. `.ci/run` prints
+the wall and CPU time of every step and lane, and every top-level build, simulation, formal run
+and mutant row prints its own. `CI_MUTANTS=mutants-npt .ci/run` runs only the bn_npt rows of
+the table. A formal run is stopped after 1,800 CPU-seconds (FORMAL_TIMEOUT) or four times that
+in wall clock. The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, ccache,
+rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 
 | Target | What it does |
 |---|---|
