@@ -230,12 +230,15 @@ not passed on every unit and the top-level netlist misses hold before placement.
   depth limit) have no result. On the present RTL the handshake bound ran 5,400 CPU-seconds
   without closing, and the completion lane bound found no counterexample to frame 65 in 1,500
   CPU-seconds and was stopped undecided. The posted lane bound and the 150-step runs ran on
-  earlier RTL only. bn_npt's delivery bound is checked
-  in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two clocks, NP and Cpl
-  order, loss and duplication are bounded at 52 steps. Most bn_ord runs in CI use 2 non-posted
+  earlier RTL only. bn_npt's delivery bound is checked in simulation only (a_drain_bound,
+  a_delivery_bound, down_drain). With two clocks, NP and Cpl order, loss and duplication are
+  bounded at 52 steps. Most bn_ord runs in CI use 2 non-posted
   and 2 completion header slots, below the parameter table's minimum. At the minimum (8 and 6)
   the one-clock properties are a bounded run of 36 steps, not an induction, and the two-clock
-  and stopped-clock runs of that size are in `make formal-deep`.
+  and stopped-clock runs of that size are in `make formal-deep`. The bn_npt proofs send only
+  one-beat, well-formed completions, so a completion that changes its tag at a later last beat
+  and a malformed one are checked in simulation only. The model of the transmit unit in the
+  proofs bounds neither the depth nor the order of its held reads.
 - CI time: `.ci/run` used 2,855 CPU-seconds, so it needs at least 23.8 minutes on two cores of
   its own if both lanes keep both cores busy. The CPU time of the formal runs and mutant rows
   varies by up to a third between runs, and CI has not been run to its end on two cores.
@@ -262,6 +265,11 @@ not passed on every unit and the top-level netlist misses hold before placement.
 - Some header fields are written by bit position rather than by name (the RO, IDO and EP bits
   in bn_tx, the attribute bits in bn_tx_gen and bn_npt_tags, and the completion entry layout of
   bn_npt).
+- Rules without a test: counters saturating at 0xFFFFFFFF (a write clears a counter, so a test
+  would need 2^32 events), and which of several matching requester-ID entries wins, which the
+  ports do not show (rid_lowest checks only what the match orders). No test sends one-beat
+  completions back to back on one channel, and drain_gapped_short only reaches the outcome in
+  which the gapped write is delivered whole.
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
 - Flops: the full-size netlist holds 63,584 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
