@@ -34,6 +34,7 @@ module bn_ord
            bn_beat_if.dst    cpl_regs,
     output logic             wr_ing_req,
     output logic             wr_egr_req,
+    output logic             wr_np_claimed,
 
     // Read half, egress side clock
     input  logic               rd_clk,
@@ -55,6 +56,7 @@ module bn_ord
            bn_npt_alloc_if.ord alloc,
            bn_slot_if.taker    int_rd_slot,
     output logic               rd_queued,
+    output logic               rd_np_owed,
     output logic               rd_drop,
     output logic               rd_egr_req
 );
@@ -271,7 +273,8 @@ module bn_ord
       .p_count        (p_count),
       .np_pending     (np_pending),
       .np_seq         (np_seq),
-      .busy           (wr_pnp_busy)
+      .busy           (wr_pnp_busy),
+      .np_claimed     (wr_np_claimed)
   );
 
   // Completion write half
@@ -858,5 +861,9 @@ module bn_ord
   // published counts can be stale until the write half's own handshake clears them. Ignore the
   // write half while its reset is caught, because its flops are not reset until its clock runs.
   assign rd_queued = (rd_run && (p_busy || np_busy || cpl_busy)) || (wr_busy_rd && !rd_peer_rst);
+
+  // Reads of the write side's hosts that the read half holds, until a tag grant, a peer slot or
+  // a refusal takes them on
+  assign rd_np_owed = rd_run && np_busy;
 
 endmodule

@@ -68,7 +68,8 @@ module bn_ord_wr
     input  logic             np_pending,
     input  logic [SEQ_W-1:0] np_seq,
 
-    output logic busy
+    output logic busy,
+    output logic np_claimed
 );
 
   logic beat_in_tlp_q;
@@ -271,5 +272,9 @@ module bn_ord_wr
   end
 
   assign busy = (p_hdr_used_q != '0) || (np_used_q != '0);
+
+  // Reads hold their slots from admission until the read half has passed them on, so this keeps
+  // the requester side busy until the serving side's status has taken over
+  assign np_claimed = (np_claim_q != '0);
 
 endmodule
