@@ -352,7 +352,6 @@ package bn_pkg;
   // Level status toward bn_pm of one side, every bit already in that side's clock
   typedef struct packed {
     logic queued_toward;
-    logic cpl_held_for_reads;
     logic gen_pending;
     logic msix_pending;
     logic reads_on_link;

@@ -42,5 +42,6 @@ rtl/bn_tx.sv
 rtl/bn_regs_err.sv
 rtl/bn_regs_irq.sv
 rtl/bn_regs.sv
+rtl/bn_owed.sv
 rtl/bn_pm.sv
 rtl/bn_top.sv

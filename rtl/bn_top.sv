@@ -366,6 +366,12 @@ module bn_top
   logic ba_npt_tags_busy;
   logic ab_npt_cpl_held;
   logic ba_npt_cpl_held;
+  logic ab_wr_np_claimed;
+  logic ba_wr_np_claimed;
+  logic ab_rd_np_owed;
+  logic ba_rd_np_owed;
+  logic a_reads_owed;
+  logic b_reads_owed;
   logic a_tx_gen_pending;
   logic a_tx_held;
   logic b_tx_gen_pending;
@@ -392,16 +398,8 @@ module bn_top
   logic b_rst_held_in_a;
   logic ab_quarantine_sync;
   logic ba_quarantine_sync;
-  logic ab_tags_busy_sync;
-  logic ba_tags_busy_sync;
-  logic ab_cpl_held_sync;
-  logic ba_cpl_held_sync;
   logic ab_quarantine_in_a;
   logic ba_quarantine_in_b;
-  logic ab_tags_busy_in_a;
-  logic ba_tags_busy_in_b;
-  logic ab_cpl_held_in_a;
-  logic ba_cpl_held_in_b;
   logic [6:0] a_peer_cfg_raw;
   logic [6:0] b_peer_cfg_raw;
   logic [6:0] a_peer_cfg_sync;
@@ -427,23 +425,23 @@ module bn_top
   end
 
   bn_sync #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0001)
+      .WIDTH(2),
+      .RESET_VALUE(2'b01)
   ) u_sync_to_a (
       .clk (a_clk),
       .rst (a_rst),
-      .din ({ab_npt_cpl_held, ab_npt_tags_busy, ab_npt_quarantine, b_link_down_q}),
-      .dout({ab_cpl_held_sync, ab_tags_busy_sync, ab_quarantine_sync, b_link_down_in_a})
+      .din ({ab_npt_quarantine, b_link_down_q}),
+      .dout({ab_quarantine_sync, b_link_down_in_a})
   );
 
   bn_sync #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0001)
+      .WIDTH(2),
+      .RESET_VALUE(2'b01)
   ) u_sync_to_b (
       .clk (b_clk),
       .rst (b_rst),
-      .din ({ba_npt_cpl_held, ba_npt_tags_busy, ba_npt_quarantine, a_link_down_q}),
-      .dout({ba_cpl_held_sync, ba_tags_busy_sync, ba_quarantine_sync, a_link_down_in_b})
+      .din ({ba_npt_quarantine, a_link_down_q}),
+      .dout({ba_quarantine_sync, a_link_down_in_b})
   );
 
   // Catch each side's reset in the other clock. A reset that starts and ends while
@@ -474,13 +472,8 @@ module bn_top
 
   // Force the other side's status to its reset values while its reset is caught. Its flops hold
   // no reset state until its clock has run. The mask and the status are both flops of this clock,
-  // so the busy terms change only at its edges.
-  assign ab_cpl_held_in_a = ab_cpl_held_sync && !b_rst_in_a;
-  assign ab_tags_busy_in_a = ab_tags_busy_sync && !b_rst_in_a;
+  // so the terms change only at its edges.
   assign ab_quarantine_in_a = ab_quarantine_sync || b_rst_in_a;
-
-  assign ba_cpl_held_in_b = ba_cpl_held_sync && !a_rst_in_b;
-  assign ba_tags_busy_in_b = ba_tags_busy_sync && !a_rst_in_b;
   assign ba_quarantine_in_b = ba_quarantine_sync || a_rst_in_b;
 
   // Quasi-static configuration of the other side, changed by software only while idle
@@ -785,6 +778,7 @@ module bn_top
       .cpl_regs         (ab_cpl_from_regs.dst),
       .wr_ing_req       (ab_wr_ing_req),
       .wr_egr_req       (ab_wr_egr_req),
+      .wr_np_claimed    (ab_wr_np_claimed),
       .rd_clk           (b_clk),
       .rd_rst           (b_rst),
       .rd_peer_rst      (a_rst_in_b),
@@ -801,6 +795,7 @@ module bn_top
       .alloc            (ab_alloc.ord),
       .int_rd_slot      (b_int_rd_slot.taker),
       .rd_queued        (ab_rd_queued),
+      .rd_np_owed       (ab_rd_np_owed),
       .rd_drop          (ab_rd_drop),
       .rd_egr_req       (ab_rd_egr_req)
   );
@@ -829,6 +824,7 @@ module bn_top
       .cpl_regs         (ba_cpl_from_regs.dst),
       .wr_ing_req       (ba_wr_ing_req),
       .wr_egr_req       (ba_wr_egr_req),
+      .wr_np_claimed    (ba_wr_np_claimed),
       .rd_clk           (a_clk),
       .rd_rst           (a_rst),
       .rd_peer_rst      (b_rst_in_a),
@@ -845,18 +841,55 @@ module bn_top
       .alloc            (ba_alloc.ord),
       .int_rd_slot      (a_int_rd_slot.taker),
       .rd_queued        (ba_rd_queued),
+      .rd_np_owed       (ba_rd_np_owed),
       .rd_drop          (ba_rd_drop),
       .rd_egr_req       (ba_rd_egr_req)
+  );
+
+  // Reads of A's hosts, from their admission at A's receive port until their completions enter
+  // the queues toward A
+  bn_owed u_owed_a (
+      .clk_x        (a_clk),
+      .rst_x        (a_rst),
+      .np_claimed   (ab_wr_np_claimed),
+      .peer_rst_in_x(b_rst_in_a),
+      .owed         (a_reads_owed),
+      .clk_y        (b_clk),
+      .rst_y        (b_rst),
+      .np_queued    (ab_rd_np_owed),
+      .tags_busy    (ab_npt_tags_busy),
+      .cpl_held     (ab_npt_cpl_held),
+      .int_take     (ab_np_out.valid && ab_np_out.ready && (ab_np_out.meta.route == ROUTE_INT)),
+      .int_given    (b_int_op.valid && (b_int_op.meta.cls == CLS_NP)),
+      .int_dropped  (ab_egress.np_int_drop),
+      .int_answer   (ba_cpl_from_regs.valid)
+  );
+
+  // Reads of B's hosts, the mirror
+  bn_owed u_owed_b (
+      .clk_x        (b_clk),
+      .rst_x        (b_rst),
+      .np_claimed   (ba_wr_np_claimed),
+      .peer_rst_in_x(a_rst_in_b),
+      .owed         (b_reads_owed),
+      .clk_y        (a_clk),
+      .rst_y        (a_rst),
+      .np_queued    (ba_rd_np_owed),
+      .tags_busy    (ba_npt_tags_busy),
+      .cpl_held     (ba_npt_cpl_held),
+      .int_take     (ba_np_out.valid && ba_np_out.ready && (ba_np_out.meta.route == ROUTE_INT)),
+      .int_given    (a_int_op.valid && (a_int_op.meta.cls == CLS_NP)),
+      .int_dropped  (ba_egress.np_int_drop),
+      .int_answer   (ab_cpl_from_regs.valid)
   );
 
   // Power management of side A
   assign a_pm_busy = '{
           queued_toward: ba_rd_queued,
-          cpl_held_for_reads: ab_cpl_held_in_a,
           gen_pending: a_tx_gen_pending,
           msix_pending: a_msix_pending,
           reads_on_link: ba_npt_tags_busy,
-          reads_of_hosts: ab_tags_busy_in_a,
+          reads_of_hosts: a_reads_owed,
           held_at_port: a_tx_held
       };
 
@@ -883,11 +916,10 @@ module bn_top
   // Power management of side B
   assign b_pm_busy = '{
           queued_toward: ab_rd_queued,
-          cpl_held_for_reads: ba_cpl_held_in_b,
           gen_pending: b_tx_gen_pending,
           msix_pending: b_msix_pending,
           reads_on_link: ab_npt_tags_busy,
-          reads_of_hosts: ba_tags_busy_in_b,
+          reads_of_hosts: b_reads_owed,
           held_at_port: b_tx_held
       };
 

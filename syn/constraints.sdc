@@ -75,7 +75,7 @@ proc bn_crossing_cells {patterns} {
 
 # List the receivers on side A
 set crossing_a [bn_crossing_cells {
-  u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.*
+  u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.* u_owed_a.u_sync.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
   u_ord_ba.*_array.rdata*
@@ -83,7 +83,7 @@ set crossing_a [bn_crossing_cells {
 
 # List the receivers on side B
 set crossing_b [bn_crossing_cells {
-  u_sync_to_b.* u_sync_cfg_to_b.* u_catch_rst_to_b.*
+  u_sync_to_b.* u_sync_cfg_to_b.* u_catch_rst_to_b.* u_owed_b.u_sync.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
   u_ord_ab.*_array.rdata*
