@@ -1,20 +1,4 @@
-// Reads of one side's hosts that are owed their completion
-//
-// Side x's hosts send reads through x's receive port toward side y, whose link or register file
-// answers them. From the read's admission at x's receive port until its completion has entered
-// the crossing back toward x, this keeps x busy. The crossing's queue status toward x and x's
-// transmit unit take over from there.
-//
-// The read passes through both clocks: its slot in the write half of the crossing toward y
-// (x's clock), then the read half of that crossing, a tag of bn_npt or y's transmit unit and
-// register file, and bn_npt's completion store (y's clock). Each stage keeps its status until
-// the next one has raised its own, in the same clock or one cycle later. y's stages are
-// combined into one register, which also spans one-cycle gaps, and cross as one bit.
-//
-// Two terms that cross apart can change in the same cycle of y and be seen one cycle of x apart
-// on top of the one cycle a synchronizer may take longer. The clocks run at 360 to 455 MHz, so a
-// cycle of y lasts at most 1.27 cycles of x. The term toward x stays high HOLD_CYCLES of x after
-// its inputs have cleared, which covers both.
+// Owed reads of one side's hosts
 
 module bn_owed #(
     parameter int unsigned HOLD_CYCLES = 2,
@@ -59,7 +43,7 @@ module bn_owed #(
   logic              work_x;
   logic [HOLD_W-1:0] hold_q;
 
-  // Count the internal reads inside y's transmit unit, where nothing else marks them
+  // Count peer register reads inside y's transmit unit
   always_ff @(posedge clk_y) begin
     if (rst_y) begin
       int_count_q <= '0;
@@ -68,7 +52,10 @@ module bn_owed #(
     end
   end
 
-  // Combine y's stages into one register that spans a one-cycle gap between two of them
+  // Combine y's stages
+  // A read moves from one stage to the next in the same cycle, or one cycle later where a stage
+  // reports through a register, so the combined level also spans a one-cycle gap. It crosses as
+  // one registered bit.
   assign work_y = np_queued || tags_busy || cpl_held || (int_count_q != '0) || int_answer;
 
   always_ff @(posedge clk_y) begin
@@ -90,7 +77,10 @@ module bn_owed #(
       .dout(owed_y_sync)
   );
 
-  // Hold x busy across the hand-offs between terms that cross apart
+  // Hold x busy across hand-offs between terms that cross apart
+  // Two such terms that change in the same cycle of y can be seen two cycles of x apart, one
+  // because a cycle of y lasts up to 1.27 cycles of x (360 to 455 MHz) and one because a
+  // synchronizer can take a cycle longer.
   assign work_x = np_claimed || (owed_y_sync && !peer_rst_in_x);
 
   always_ff @(posedge clk_x) begin
