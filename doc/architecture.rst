@@ -77,6 +77,11 @@ Units
      - own side
      - BAR0 register file of one side, doorbells, scratchpads, messages,
        tables, error report, MSI-X requests with coalescing
+   * - u_owed_a, u_owed_b
+     - serving half in the other side's clock, requester half in its own
+     - Status of the reads that a side's hosts send through the bridge,
+       from their admission until their completions enter the crossing
+       back toward that side
    * - u_pm_a, u_pm_b
      - own side
      - Idle detection, datapath clock enables, L1 permit, wake, link-down
@@ -84,8 +89,9 @@ Units
 
 Every unit is a module of the same name, without the instance suffix. The
 units are connected through SystemVerilog interfaces, and the ports of
-``bn_top`` are flat. The file list is ``rtl/bn_top.f``. bn_xlat and bn_pm are
-single modules, and the other units contain these submodules, one per file:
+``bn_top`` are flat. The file list is ``rtl/bn_top.f``. bn_xlat, bn_owed and
+bn_pm are single modules, and the other units contain these submodules, one
+per file:
 
 .. list-table::
    :header-rows: 1
@@ -164,9 +170,9 @@ single modules, and the other units contain these submodules, one per file:
 
 The assertions of each unit are placed in a bound checker module named after
 it (bn_rx_chk, bn_xlat_chk, bn_ord_chk, bn_ord_rd_out_chk, bn_npt_chk,
-bn_tx_chk, bn_tx_arb_chk, bn_regs_chk and bn_pm_chk), which simulation
-compiles and synthesis never reads. bn_tx_hold_chk is also bound into
-bn_tx and checks the held requests against the egress rules, and
+bn_tx_chk, bn_tx_arb_chk, bn_regs_chk, bn_owed_chk and bn_pm_chk), which
+simulation compiles and synthesis never reads. bn_tx_hold_chk is also bound
+into bn_tx and checks the held requests against the egress rules, and
 bn_ord_data_chk is bound twice into bn_ord, once for each data array.
 bn_tx_pm_chk is bound into bn_top once per side and checks the L1 permit and
 wake against the TLPs held in bn_tx. bn_top_chk checks the refusal slots and
@@ -217,8 +223,10 @@ Each side has one clock and one reset. Only bn_ord carries TLPs between the
 domains. Its crossings are store-and-forward, and Gray-coded counts of
 complete TLPs cross through bn_sync, so a TLP becomes visible on the far side
 only after its last beat is written. A few level status bits cross as well:
-whether the other side is down or in reset, its tag quarantine and busy
-state, and its bus master enable and size settings.
+whether the other side is down or in reset, its tag quarantine, whether the
+write half of a crossing holds anything, whether reads of this side's hosts
+are still owed their completions in the other domain, and the other side's
+bus master enable and size settings.
 
 .. list-table::
    :header-rows: 1
@@ -228,10 +236,12 @@ state, and its bus master enable and size settings.
      - Logic
    * - ``a_clk``
      - u_rx_a, u_xlat_a, u_regs_a, u_tx_a, u_pm_a, u_npt_ba, write half of
-       u_ord_ab, read half of u_ord_ba
+       u_ord_ab, read half of u_ord_ba, requester half of u_owed_a, serving
+       half of u_owed_b
    * - ``b_clk``
      - u_rx_b, u_xlat_b, u_regs_b, u_tx_b, u_pm_b, u_npt_ab, write half of
-       u_ord_ba, read half of u_ord_ab
+       u_ord_ba, read half of u_ord_ab, requester half of u_owed_b, serving
+       half of u_owed_a
    * - ``a_clk`` gated, ingress
      - Payload writes from the landing register into the posted queue,
        completion writes into the buffer of u_npt_ba
@@ -242,6 +252,18 @@ state, and its bus master enable and size settings.
 ``b_clk`` is gated the same way. Control state (valids, counters, registers,
 tag tables, credit counters and synchronizers) stays on the free-running
 clock, so a gated group never holds up its own wake-up.
+
+A read of A's hosts keeps A busy through a chain of status terms, in which
+each stage holds its term until the next stage has taken the read over. The
+read's slot in the write half of u_ord_ab is the term in ``a_clk``. In
+``b_clk`` the read half of u_ord_ab, the tag of u_npt_ab and its completion
+store follow, or for a peer register read u_tx_b and the answer of u_regs_b.
+u_owed_a combines the ``b_clk`` terms into one register, which also spans the
+one-cycle gap left where a stage raises its term a cycle late, passes it to
+``a_clk`` through one bn_sync and ORs it with the slot term. Once the
+completion has entered u_ord_ba, the queue status of u_ord_ba and u_tx_a keep
+A busy as for any TLP toward A. The reads of B's hosts take the mirror path
+through u_owed_b.
 
 Each side's reset is released through bn_rst_sync and used synchronously. A
 reset of one side is seen by the other side as a link down of that side, and

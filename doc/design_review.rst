@@ -757,3 +757,17 @@ found these cases.
        and the wait of an internal read for a response slot is not counted.
      - make test-top: drain_gapped, drain_gapped_short, random_edge.
        a_drain_bound
+   * - U-8
+     - A read of x's hosts waits in the crossing toward y behind a write
+       that waits at y's transmit port, or a peer register read is between
+       the crossing and y's register file. If x counts a read only from its
+       tag grant at y or once its answer is queued toward x, x has no busy
+       term while it waits. X is then granted L1, and every such read pays
+       an L1 exit.
+     - Power
+     - A read of x's hosts keeps x busy from the cycle it is taken at x's
+       receive port until its completion has left x's transmit port, or
+       until it ends without one at a link down or reset (Power
+       management).
+     - make test-top: owed_peer_read, owed_bar2_read, owed_hyst0, and the
+       owed-read monitor of every test
