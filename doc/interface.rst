@@ -1289,24 +1289,23 @@ Side x is busy while any of the following holds:
 
 * a TLP or internal operation is queued or in flight toward x, including one
   that waits at x's transmit port for its ready or credits
-* a read of x's hosts, forwarded or of y's registers, has been taken at x's
-  receive port and its completion has not left x's transmit port, unless the
-  read has ended without one as given in Link-down containment and Reset of
-  one side
+* a read of x's hosts has been taken at x's receive port and its completion
+  has not left x's transmit port, unless the read has ended without one as
+  given in Link-down containment and Reset of one side
 * a generated completion or an MSI-X request of x is pending
 * a read that the bridge issued on x's link is outstanding
 
 Status from y's domain reaches x through a synchronizer. The read condition
 above stays true for two cycles of x after its terms have cleared, to cover
 the hand-off between terms that reach x by different paths and can be seen up
-to two cycles of x apart. X can therefore read busy for a few cycles after the
-last completion toward it has left its transmit port.
+to two cycles of x apart. Side x can therefore read busy for a few cycles
+after the last completion toward it has left its transmit port.
 
 A request from y's hosts counts toward x from the cycle its first beat is
 taken at y's receive port, because the crossing toward x reserves room for it
 there, before y's translation stages have decided its route. A request that
 stays at y, such as an access to y's own registers, also keeps x busy
-briefly, and wakes x if x's link is in L1. X can be granted L1 in the
+briefly, and wakes x if x's link is in L1. Side x can be granted L1 in the
 cycles before such a request is seen, and the wake rule below then brings it
 back.
 
