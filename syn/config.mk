@@ -11,6 +11,7 @@ export VERILOG_FILES ?= $(addprefix $(BN_ROOT)/,$(shell sed 's/\#.*//' $(BN_ROOT
 BN_SDC = $(or $(BN_SDC_$(DESIGN_NAME)),unit.sdc)
 BN_SDC_bn_top = constraints.sdc
 BN_SDC_bn_ord = ord.sdc
+BN_SDC_bn_owed = owed.sdc
 export SDC_FILE ?= $(BN_ROOT)/syn/$(BN_SDC)
 
 # Synthesis
@@ -38,6 +39,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # bn_pm has 2,400 pins, bn_rx 4,648, bn_xlat 2,869 and bn_ord 7,321, at about 10 pin places
 # per micron.
 BN_DIE_SIDE_bn_ord = 194.4
+BN_DIE_SIDE_bn_owed = 21.6
 BN_DIE_SIDE_bn_pm = 75.6
 BN_DIE_SIDE_bn_rx = 120.96
 BN_DIE_SIDE_bn_xlat = 86.4

@@ -128,10 +128,15 @@ set wr_clocks [get_clocks -quiet {wr_clk*}]
 set rd_clocks [get_clocks -quiet {rd_clk*}]
 set a_clocks [get_clocks -quiet clk_a]
 set b_clocks [get_clocks -quiet clk_b]
+set x_clocks [get_clocks -quiet clk_x]
+set y_clocks [get_clocks -quiet clk_y]
 if {[llength $wr_clocks] > 0 && [llength $rd_clocks] > 0} {
   set crossings [list "write to read" $wr_clocks $rd_clocks "read to write" $rd_clocks $wr_clocks]
 } elseif {[llength $a_clocks] > 0 && [llength $b_clocks] > 0} {
   set crossings [list "A to B" $a_clocks $b_clocks "B to A" $b_clocks $a_clocks]
+} elseif {[llength $x_clocks] > 0 && [llength $y_clocks] > 0} {
+  # bn_owed crosses from the serving side to the requester side only
+  set crossings [list "y to x" $y_clocks $x_clocks]
 } else {
   set crossings {}
   puts "pnr_check: one clock domain, no crossing to check"
