@@ -1294,12 +1294,15 @@ Side x is busy while any of the following holds:
   given in Link-down containment and Reset of one side
 * a generated completion or an MSI-X request of x is pending
 * a read that the bridge issued on x's link is outstanding
+* a read of x's hosts is outstanding on y's link, also after x's link went
+  down or x was reset, until its completion or its timeout ends it at y
 
 Status from y's domain reaches x through a synchronizer. The read condition
-above stays true for two cycles of x after its terms have cleared, to cover
-the hand-off between terms that reach x by different paths and can be seen up
-to two cycles of x apart. Side x can therefore read busy for a few cycles
-after the last completion toward it has left its transmit port.
+above stays true for two cycles of x after its terms have cleared, because
+two terms that hand a read over to each other cross by separate
+synchronizers, either of which can take a cycle longer. Side x can therefore
+read busy for a few cycles after the last completion toward it has left its
+transmit port.
 
 A request from y's hosts counts toward x from the cycle its first beat is
 taken at y's receive port, because the crossing toward x reserves room for it

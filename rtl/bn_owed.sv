@@ -78,9 +78,9 @@ module bn_owed #(
   );
 
   // Hold x busy across hand-offs between terms that cross apart
-  // Two such terms that change in the same cycle of y can be seen two cycles of x apart, one
-  // because a cycle of y lasts up to 1.27 cycles of x (360 to 455 MHz) and one because a
-  // synchronizer can take a cycle longer.
+  // Where one term takes over from another that crosses by a separate synchronizer, the two
+  // overlap in their own clock, but either synchronizer can take a cycle longer to resolve. Two
+  // cycles cover that one and leave one cycle of margin.
   assign work_x = np_claimed || (owed_y_sync && !peer_rst_in_x);
 
   always_ff @(posedge clk_x) begin
