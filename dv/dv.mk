@@ -175,6 +175,18 @@ DV_ARGS_random_edge := +RANDOM_STRESS +RANDOM_STOP_CLOCK +A_PERIOD_NS=2.198 +B_P
 DV_RUNS_small += rules:92:tag_order+bar_sizes+reg_bytes
 DV_RUNS_large += rules:93:tag_order+bar_sizes+reg_bytes
 
+# L1 permit while a read of a side's hosts is owed. The default build runs it with the clocks
+# equal, 0.5% apart, and at 455 and 360 MHz each way round, the small build with the clocks apart
+DV_OWED_TESTS := owed_peer_read+owed_bar2_read+owed_hyst0
+DV_RUNS_default += owed:91:$(DV_OWED_TESTS) owed_skew:96:$(DV_OWED_TESTS) \
+  owed_fast_a:97:$(DV_OWED_TESTS) owed_fast_b:98:$(DV_OWED_TESTS)
+DV_RUNS_small += owed_skew:96:$(DV_OWED_TESTS) owed_fast_a:97:$(DV_OWED_TESTS) \
+  owed_fast_b:98:$(DV_OWED_TESTS)
+DV_RUNS_narrow += owed:91:owed_bar2_read
+DV_ARGS_owed_skew = $(DV_SKEW_AB)
+DV_ARGS_owed_fast_a := +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.777
+DV_ARGS_owed_fast_b := +A_PERIOD_NS=2.777 +B_PERIOD_NS=2.198
+
 # More seeds outside CI: make test-random SEEDS=N runs seeds 1000 and up on the default
 # build. SEED_FIRST moves the first seed, RANDOM_CONFIG picks another build of DV_CONFIGS,
 # and RANDOM_ARGS adds plusargs (the clock periods), with RANDOM_NAME naming the runs apart.

@@ -149,6 +149,9 @@ class bn_tests #(
       "rx_ready_other": test_rx_ready_other();
       "table_hold": test_table_hold();
       "drain_gapped_short": test_drain_gapped_short();
+      "owed_peer_read": test_owed_peer_read();
+      "owed_bar2_read": test_owed_bar2_read();
+      "owed_hyst0": test_owed_hyst0();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -167,5 +170,6 @@ class bn_tests #(
   `include "bn_tests_review.svh"
   `include "bn_tests_gaps.svh"
   `include "bn_tests_rules.svh"
+  `include "bn_tests_owed.svh"
   `include "bn_random.svh"
 endclass
