@@ -166,6 +166,9 @@ tx_beats                   Writes of 5, 300 and 512 bytes, reads, unsplit comple
 rx_ready_hold              512-byte writes with idle cycles between their beats until the posted queue is full, and unsplit 512-byte completions sent the same way while the requester's completion ready is low, both ways. Each receive ready stays high from the first to the last beat of its TLP
 rx_ready_other             The NP and Cpl receive readies while 512-byte writes with idle cycles between their beats fill the posted queue. They stay high between writes, and low inside a write
 table_hold                 Writes of one and two dwords to CTRL, the BAR2 registers and the first and last entries of both tables hold all three receive readies low from the cycle after the take for 1 to 16 cycles (6 measured), at each side, also with every generated-completion and peer read response slot held by reads whose completion ready is low. Writes to six other registers leave the readies high
+owed_peer_read             A one-dword peer register read of side A queued behind a write that waits at B's low posted ready. A's permit stays low from the second cycle after the take until the completion has left A's port (cycles 150 to 350 sampled), then A enters L1, wake rises once B's ready returns and the answer is exact, from each side. The permit is high while idle before and within 64 cycles after the answer. The owed tests run in the default build with the clocks equal, 0.5% apart and at 455 and 360 MHz both ways, and in the small build with the clocks apart
+owed_bar2_read             The same with a 4-dword BAR2 read (also in the narrow build)
+owed_hyst0                 L1_HYST 0 on both sides and 12 reads of each kind, one at a time: BAR2, BAR4, zero-length, peer register, refused for a clear bus master enable, refused while held at the far port, timed out, local register and unsupported at ingress, with the far side's readies or credits throttled at random. The permit is low in every cycle from the second after each take until the last completion beat leaves, and each answer matches the model
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
