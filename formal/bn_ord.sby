@@ -13,6 +13,10 @@ legal_stopped
 legal_contain
 legal_hold
 legal_cover
+owed
+owed_contain
+owed_cover
+owed_legal
 
 [options]
 cover: mode cover
@@ -52,6 +56,15 @@ legal_hold: depth 40
 legal_cover: mode cover
 legal_cover: vcd off
 legal_cover: depth 48
+owed: mode prove
+owed: depth 1
+owed_contain: mode bmc
+owed_contain: depth 34
+owed_cover: mode cover
+owed_cover: vcd off
+owed_cover: depth 30
+owed_legal: mode bmc
+owed_legal: depth 35
 
 [engines]
 cover: smtbmc --nomem bitwuzla
@@ -68,6 +81,10 @@ legal_stopped: abc bmc3
 legal_contain: abc bmc3
 legal_hold: abc bmc3
 legal_cover: smtbmc --nomem bitwuzla
+owed: smtbmc bitwuzla
+owed_contain: abc bmc3
+owed_cover: smtbmc --nomem bitwuzla
+owed_legal: abc bmc3
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
@@ -84,6 +101,10 @@ legal_stopped: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G CLOCK_FAIR=0 -G NP_D
 legal_contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
 legal_hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
 legal_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
+owed: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G REFUSE_HOLD=1 -G OWED=1 -G CHECKS=5'b00100 -U SYNTHESIS -f files.f -y rtl --libext .sv
+owed_contain: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G CONTAIN=1 -G REFUSE_HOLD=1 -G OWED=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+owed_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G REFUSE_HOLD=1 -G OWED=2 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+owed_legal: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G REFUSE_HOLD=1 -G OWED=1 -G CHECKS=0 -G NP_DEPTH=8 -G CPL_HDR_DEPTH=6 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]
@@ -91,4 +112,5 @@ files.f bn_ord.f
 bn_ord_fv.sv
 bn_fv_clocks.svh
 bn_fv_rst_catch.svh
+bn_ord_owed.svh
 rtl ../rtl

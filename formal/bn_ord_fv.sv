@@ -21,6 +21,10 @@ module bn_ord_fv
     parameter int unsigned HOLD_BOUND = 16,
     // Induction: traffic waits until both halves run, and the invariants are checked
     parameter bit INDUCT = 1'b0,
+    // Read status toward the owed-read tracker: 1 for its checks, 2 adds covers
+    parameter int unsigned OWED = 0,
+    // Refusals wait in bn_npt for any number of cycles instead of leaving at once
+    parameter bit REFUSE_HOLD = 1'b0,
     // Property groups: in-flight bounds, P order, NP order, Cpl order, P wait
     parameter logic [4:0] CHECKS = 5'b11111
 ) (
@@ -55,6 +59,7 @@ module bn_ord_fv
     input logic any_slot,
     input logic any_contain,
     input logic any_bme,
+    input logic any_refuse_done,
 
     // Resets after the start, hold task only
     input logic any_wr_reset,
@@ -112,6 +117,8 @@ module bn_ord_fv
   logic rd_egr_req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rd_queued;
+  logic wr_np_claimed;
+  logic rd_np_owed;
   logic rd_drop;
   logic rd_contain;
   bn_ctrl_cfg_t rd_cfg;
@@ -145,6 +152,7 @@ module bn_ord_fv
       .cpl_regs         (cpl_regs),
       .wr_ing_req       (wr_ing_req),
       .wr_egr_req       (wr_egr_req),
+      .wr_np_claimed    (wr_np_claimed),
       .rd_clk           (rd_clk),
       .rd_rst           (rd_rst),
       .rd_peer_rst      (wr_rst_in_rd),
@@ -161,6 +169,7 @@ module bn_ord_fv
       .alloc            (alloc),
       .int_rd_slot      (int_rd_slot),
       .rd_queued        (rd_queued),
+      .rd_np_owed       (rd_np_owed),
       .rd_drop          (rd_drop),
       .rd_egr_req       (rd_egr_req)
   );
@@ -530,7 +539,7 @@ module bn_ord_fv
     rd_cred.cplh_inf = 1'b1;
     rd_cred.cpld_inf = 1'b1;
     rd_cfg = '0;
-    rd_cfg.bus_master_en = CONTAIN ? any_bme : 1'b1;
+    rd_cfg.bus_master_en = (CONTAIN || REFUSE_HOLD) ? any_bme : 1'b1;
   end
 
   // Containment, once raised it stays up
@@ -576,8 +585,20 @@ module bn_ord_fv
   assign np_out_take = np_out.valid && np_out.ready;
   assign np_refused = alloc.valid && alloc.ready && alloc.refuse;
 
-  // bn_npt passes every refusal on at once, so no slot is held
-  assign alloc.refuse_done = np_refused;
+  // bn_npt passes every refusal on at once, so no slot is held. With REFUSE_HOLD each
+  // refusal waits any number of cycles instead, and its read keeps its slot meanwhile.
+  logic [SERIAL_W-1:0] refusals_q;
+
+  always_ff @(posedge rd_clk) begin
+    if (rd_rst) begin
+      refusals_q <= '0;
+    end else begin
+      refusals_q <= refusals_q + SERIAL_W'(np_refused) - SERIAL_W'(alloc.refuse_done);
+    end
+  end
+
+  assign alloc.refuse_done = REFUSE_HOLD ? (!rd_rst && any_refuse_done && refusals_q != '0) :
+      np_refused;
   assign cpl_out_take = cpl_out.valid && cpl_out.ready && cpl_out.sop;
   assign egr.p_sent = !rd_rst && (any_p_sent || rd_fair) && tx_held_q != '0;
   assign egr.take = 1'b0;
@@ -785,6 +806,8 @@ module bn_ord_fv
       assert (reach_rd_q <= 6'(HOLD_BOUND));
     end
   end
+
+  `include "bn_ord_owed.svh"
 
   // Invariants for the induction runs, one clock and one reset at the start.
   // Every count of bn_ord is one bit wider than its queue needs, which is too
@@ -1764,6 +1787,10 @@ module bn_ord_fv
       localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t);
 
       logic [SERIAL_W-1:0] np_retired;
+      logic [SERIAL_W-1:0] np_slot_count;
+      logic [2:0][SERIAL_W-1:0] np_slot_seen_q;
+      logic [4:0][SERIAL_W-1:0] np_slot_chain;
+      int np_slot_sum;
       logic [NP_ENTRY_W-1:0] np_entry;
       bn_meta_t np_entry_meta;
       logic [SERIAL_W-1:0] np_serial;
@@ -1776,13 +1803,31 @@ module bn_ord_fv
       assign np_retired = retired[NP_LANE];
       assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
 
+      // Follow the freed slots as the release crossing and the write half see them. They
+      // lag the retired count while refusals hold their slots.
+      assign np_slot_count = both_ran_q ? np_freed_q - SERIAL_W'(dut.u_np_slot_rel.pending_q) : '0;
+      assign np_slot_chain = {
+        np_freed_q, np_slot_count, np_slot_seen_q[0], np_slot_seen_q[1], np_slot_seen_q[2]
+      };
+
+      always_ff @(posedge wr_clk) begin
+        if (wr_rst) begin
+          np_slot_seen_q <= '0;
+        end else begin
+          np_slot_seen_q <= {np_slot_seen_q[1:0], np_slot_count};
+        end
+      end
+
       always_comb begin
         np_entry = '0;
         np_entry_meta = '0;
         np_serial = '0;
+        np_slot_sum = 0;
         if (started && both_ran_q) begin
           assert (np_admitted_q - np_headers_q <= SERIAL_W'(NP_DEPTH));
           assert (np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2] <=
+                  SERIAL_W'(NP_DEPTH));
+          assert (np_admitted_q - np_headers_q + np_written_q - np_slot_seen_q[2] <=
                   SERIAL_W'(NP_DEPTH));
           assert (np_retired == np_out_count_q + SERIAL_W'(dut.u_rd_np.out_valid_q));
 
@@ -1792,27 +1837,43 @@ module bn_ord_fv
           assert (dut.u_wr.np_used_q ==
                   NP_CW'(np_admitted_q - np_headers_q + np_written_q - rel_seen_q[NP_LANE][2]));
           assert (dut.u_wr.np_rel_q == NP_CW'(rel_seen_q[NP_LANE][2]));
-          assert (dut.u_wr.np_freed_q == dut.u_wr.np_rel_q && dut.u_wr.np_claim_q == dut.u_wr.np_used_q);
+          assert (dut.u_wr.np_freed_q == NP_CW'(np_slot_seen_q[2]));
+          assert (dut.u_wr.np_claim_q ==
+                  NP_CW'(np_admitted_q - np_headers_q + np_written_q - np_slot_seen_q[2]));
           if (dut.u_wr.quiet_q == '0) begin
-            assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_used_q));
+            assert (ing.np_free == 8'(NP_DEPTH) - 8'(dut.u_wr.np_claim_q));
           end else begin
             assert (ing.np_free == '0);
           end
 
-          // Slot release crossing, which runs with the retired count while no slot is held
-          assert (dut.u_np_slot_rel.count_q == NP_CW'(np_retired));
-          assert (dut.u_np_slot_rel.pending_q == '0);
+          // Slot release crossing, each count at most a queue behind the next
+          assert (refusals_q <= SERIAL_W'(NP_DEPTH));
+          assert (np_freed_q == np_retired - refusals_q);
+          for (int link = 0; link < 4; link++) begin
+            assert (span(np_slot_chain[link+1], np_slot_chain[link]) <= SERIAL_W'(NP_DEPTH));
+            assert (span(np_slot_chain[4], np_slot_chain[link]) <= SERIAL_W'(NP_DEPTH));
+            np_slot_sum += int'(span(np_slot_chain[link+1], np_slot_chain[link]));
+          end
+          assert (np_slot_sum == int'(span(np_slot_chain[4], np_slot_chain[0])));
+          for (int stage = 0; stage < 3; stage++) begin
+            assert (rel_seen_q[NP_LANE][stage] - np_slot_seen_q[stage] <= SERIAL_W'(NP_DEPTH));
+          end
+          if (!REFUSE_HOLD) begin
+            assert (np_slot_seen_q == rel_seen_q[NP_LANE] && dut.u_np_slot_rel.pending_q == '0);
+            assert (refusals_q == '0);
+          end
+          assert (dut.u_np_slot_rel.count_q == NP_CW'(np_slot_count));
           assert (dut.u_np_slot_rel.gray_q == gray_np(dut.u_np_slot_rel.count_q));
           for (int stage = 0; stage < 2; stage++) begin
             assert (dut.u_np_slot_rel_sync.u_sync.stage_q[stage] ==
-                    gray_np(NP_CW'(rel_seen_q[NP_LANE][stage])));
+                    gray_np(NP_CW'(np_slot_seen_q[stage])));
           end
 
           // Read half
           assert (dut.u_rd_np.state_q != 2'd3);
           assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
-          assert (dut.u_rd_np.held_q == '0);
-          assert (!dut.u_rd_np.refuse_q);
+          assert (dut.u_rd_np.held_q == NP_CW'(refusals_q));
+          if (!REFUSE_HOLD) assert (!dut.u_rd_np.refuse_q);
           if (lane_head[NP_LANE]) begin
             assert (np_head_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_retired);
             assert (np_head_meta.route == ROUTE_FWD || np_head_meta.route == ROUTE_INT);
@@ -1841,6 +1902,7 @@ module bn_ord_fv
         if (started && !both_ran_q) begin
           assert (np_admitted_q == '0 && np_headers_q == '0 && !np_out.valid);
           assert (!dut.u_wr.np_publish);
+          assert (refusals_q == '0 && np_freed_q == '0 && np_slot_seen_q == '0);
         end
       end
     end
