@@ -651,6 +651,10 @@ bn_ord       legal_cover    cover  smtbmc bitwuzla  48       The covers of cover
 bn_ord       legal_one      bmc    abc bmc3         36       The properties of one_clock at the same size
 bn_ord       legal_two      bmc    abc bmc3         52       Outside CI: the properties of two_clock at the same size
 bn_ord       legal_stopped  bmc    abc bmc3         46       Outside CI: the properties of stopped_clock at the same size
+bn_ord       owed           prove  smtbmc bitwuzla  k = 1    One clock, refusals held in bn_npt for any number of cycles: wr_np_claimed is high while any read slot is claimed, rd_np_owed is high in every cycle a read leaves the read half, a slot is freed only by a read leaving unkept or by a refusal's completion, np_out.valid and rd_np_owed are high in the cycle after a tag grant or an internal start, a kept refusal holds a slot, and rd_np_owed is high exactly while the read half runs and holds a read
+bn_ord       owed_contain   bmc    abc bmc3         34       The properties of owed up to and through containment
+bn_ord       owed_cover     cover  smtbmc bitwuzla  30       A forwarded read and an internal read offered after their start, a refusal kept, a refusal completion freeing the last claimed slot while rd_np_owed is low, and wr_np_claimed still high in the cycle after the read half freed the last slot
+bn_ord       owed_legal     bmc    abc bmc3         35       The properties of owed at 8 non-posted and 6 completion header slots
 bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
 bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
 bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends

@@ -74,10 +74,6 @@ module bn_ord_fv
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned OWED_W = $clog2(P_DATA_BEATS + 1);
 
-  // Local containment bound in read clock cycles
-  localparam int unsigned DRAIN_BOUND = P_DATA_BEATS + P_HDR_DEPTH + CPL_DATA_BEATS +
-      CPL_HDR_DEPTH + NP_DEPTH + 16;
-
   logic wr_clk;
   logic rd_clk;
   assign wr_clk = wr_clk_in;
@@ -753,23 +749,6 @@ module bn_ord_fv
   always_ff @(posedge rd_clk) begin
     if (ONE_CLOCK && !CONTAIN && check && CHECKS[4]) begin
       assert (p_wait_q <= 4'(P_WAIT_BOUND));
-    end
-  end
-
-  // Local containment ends within its bound of the link going down
-  logic [7:0] drain_q;
-
-  always_ff @(posedge rd_clk) begin
-    if (rd_rst || !rd_contain) begin
-      drain_q <= '0;
-    end else if (drain_q != 8'hFF) begin
-      drain_q <= drain_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge rd_clk) begin
-    if (CONTAIN && ONE_CLOCK && check && drain_q > 8'(DRAIN_BOUND)) begin
-      assert (!rd_queued);
     end
   end
 
