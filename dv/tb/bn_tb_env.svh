@@ -12,6 +12,7 @@ class bn_env #(
   bn_ctrl_model #(DATA_W) ctrl[2];
   bn_ref_model model;
   bn_scoreboard sb;
+  bn_owed_mon #(DATA_W) owed;
   string test_name;
   int unsigned check_failures;
   int unsigned checks_passed;
@@ -39,6 +40,7 @@ class bn_env #(
     ctrl[1] = new("side B", 1, vif_b);
     model = new(segs, rids, tags, timeout_reset);
     sb = new(model);
+    owed = new(vif_a, vif_b);
     test_name = name;
     check_failures = 0;
     checks_passed = 0;
@@ -225,6 +227,7 @@ class bn_env #(
   task start();
     ctrl[0].run();
     ctrl[1].run();
+    owed.run();
     for (int s = 0; s < 2; s++) begin
       fork
         automatic int side = s;
@@ -461,6 +464,7 @@ class bn_env #(
     base_checks_passed = checks_passed;
     base_check_failures = check_failures;
     base_first = '{ctrl[0].tx_first_checked, ctrl[1].tx_first_checked};
+    owed.begin_test();
     $display("[%0t] %s: start", $time, name);
   endfunction
 
@@ -473,7 +477,7 @@ class bn_env #(
     sb.settle_pairs();
     sb.report_pending();
     errors   = sb.mismatches - base_mismatches;
-    failures = check_failures - base_check_failures;
+    failures = check_failures - base_check_failures + owed.report(test_name);
     protocol = violations() - base_violations;
     passed   = errors == 0 && failures == 0 && protocol == 0;
     for (int s = 0; s < 2; s++) begin

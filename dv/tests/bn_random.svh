@@ -343,12 +343,17 @@
     end
   endtask
 
+  // L1 hysteresis, mostly short so that the permit can rise in the gaps of the traffic
+  function int unsigned rnd_hysteresis();
+    return rnd_pick('{0, 0, 1, 2, 3, 5, 8, 32, 255});
+  endfunction
+
   // Registers of the own side
   task rnd_local(int x);
     bn_pred pred;
     int unsigned index;
     logic [31:0] data[$];
-    case ($urandom_range(11))
+    case ($urandom_range(12))
       0, 1: begin
         index = $urandom_range(3);
         void'(rnd_reg_write1(x, REG_SPAD + 13'(4 * index), $urandom()));
@@ -398,6 +403,7 @@
         pred.data_any = 1'b1;
       end
       9: void'(rnd_reg_write1(x, $urandom_range(1) ? REG_DB_STATUS : REG_MSG_STATUS, $urandom()));
+      12: void'(rnd_reg_write1(x, REG_L1_HYST, rnd_hysteresis()));
       default: begin
         // Mask and unmask the upper doorbells, which may then raise their vectors
         if ($urandom_range(2) == 0) begin
@@ -1360,6 +1366,7 @@
     for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
     env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
     env.reg_write(s, REG_CPL_TIMEOUT, rnd_tick);
+    env.reg_write(s, REG_L1_HYST, rnd_hysteresis());
     env.reg_write(s, REG_ERR_STATUS, 32'h1);
     for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
     for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
@@ -1962,6 +1969,7 @@
   // Both sides at once for a number of cycles, then every check
   task test_random();
     int unsigned checked_before[2][4];
+    int unsigned owed_before[2];
     setup();
     if (!$value$plusargs("RANDOM_CYCLES=%d", rnd_cycles)) rnd_cycles = 100000;
     rnd_trace = $test$plusargs("RANDOM_TRACE");
@@ -1980,6 +1988,7 @@
     say("configuring the random run");
     rnd_configure();
     checked_before = env.sb.checked;
+    owed_before = env.owed.samples;
     say($sformatf("random traffic on both sides for %0d cycles", rnd_cycles));
     rnd_on = 1'b1;
     rnd_stop = 1'b0;
@@ -2061,6 +2070,9 @@
         env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
                   "side %0d class %0d has checks", s, c));
       end
+      env.check(env.owed.samples[s] > owed_before[s], $sformatf(
+                "side %0d L1 permit checked in %0d cycles with reads owed", s,
+                env.owed.samples[s] - owed_before[s]));
       env.completer_on[s] = 1'b1;
     end
   endtask
