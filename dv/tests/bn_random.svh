@@ -74,6 +74,7 @@
   int unsigned rnd_next_tag[2];
   int unsigned rnd_sent[2][string];
   int unsigned rnd_gap_max[2];
+  int unsigned rnd_lulls;
   bn_value_hist rnd_spad[2][NUM_SPADS];
   bn_value_hist rnd_msg[2][NUM_MSGS];
 
@@ -572,7 +573,8 @@
     int unsigned pick;
     while (rnd_on) begin
       rnd_parked[x] = 1'b1;
-      while (rnd_hold[x] || env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      while (rnd_hold[x] || (rnd_lulls > 0 && !rnd_events_on) || env.ctrl[x].rx_queue.size() > 4)
+        cycles(1, x);
       rnd_parked[x] = 1'b0;
       if (!rnd_on) break;
       pick = $urandom_range(99);
@@ -599,6 +601,7 @@
 
   // Readies, credit returns and the sideband sinks change every few hundred cycles
   task rnd_pressure(int s);
+    bit lull;
     while (rnd_on) begin
       if (rnd_events_on) begin
         rnd_calm(s);
@@ -620,7 +623,18 @@
       env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_stress ? rnd_pick('{5, 0}) :
           rnd_pick('{100, 100, 60, 10});
       rnd_gap_max[s] = rnd_stress ? 0 : rnd_pick('{0, 2, 8, 30});
+
+      // Pause both drivers now and then with this side's NP ready held low, so that reads
+      // of the other side's hosts wait at this port while their own side goes idle
+      lull = $urandom_range(5) == 0;
+      if (lull) begin
+        env.ctrl[s].tx_ready_pct[1] = 0;
+        env.ctrl[s].tx_ready_period[1] = 0;
+        rnd_lulls++;
+        rnd_note(s, "lull with the NP ready held low");
+      end
       cycles($urandom_range(100, 600), s);
+      if (lull) rnd_lulls--;
     end
     rnd_calm(s);
   endtask
@@ -1642,6 +1656,7 @@
       for (int k = 0; k < 8; k++) rnd_slack[s][k] = 0;
     end
     rnd_hold = '{0, 0};
+    rnd_lulls = 0;
     rnd_link_lost = '{0, 0};
     rnd_short_timeout = '{0, 0};
     rnd_events_on = 1'b0;
