@@ -74,6 +74,7 @@
   int unsigned rnd_next_tag[2];
   int unsigned rnd_sent[2][string];
   int unsigned rnd_gap_max[2];
+  int unsigned rnd_lulls;
   bn_value_hist rnd_spad[2][NUM_SPADS];
   bn_value_hist rnd_msg[2][NUM_MSGS];
 
@@ -343,12 +344,17 @@
     end
   endtask
 
+  // L1 hysteresis, mostly short so that the permit can rise in the gaps of the traffic
+  function int unsigned rnd_hysteresis();
+    return rnd_pick('{0, 0, 1, 2, 3, 5, 8, 32, 255});
+  endfunction
+
   // Registers of the own side
   task rnd_local(int x);
     bn_pred pred;
     int unsigned index;
     logic [31:0] data[$];
-    case ($urandom_range(11))
+    case ($urandom_range(12))
       0, 1: begin
         index = $urandom_range(3);
         void'(rnd_reg_write1(x, REG_SPAD + 13'(4 * index), $urandom()));
@@ -398,6 +404,7 @@
         pred.data_any = 1'b1;
       end
       9: void'(rnd_reg_write1(x, $urandom_range(1) ? REG_DB_STATUS : REG_MSG_STATUS, $urandom()));
+      12: void'(rnd_reg_write1(x, REG_L1_HYST, rnd_hysteresis()));
       default: begin
         // Mask and unmask the upper doorbells, which may then raise their vectors
         if ($urandom_range(2) == 0) begin
@@ -566,7 +573,8 @@
     int unsigned pick;
     while (rnd_on) begin
       rnd_parked[x] = 1'b1;
-      while (rnd_hold[x] || env.ctrl[x].rx_queue.size() > 4) cycles(1, x);
+      while (rnd_hold[x] || (rnd_lulls > 0 && !rnd_events_on) || env.ctrl[x].rx_queue.size() > 4)
+        cycles(1, x);
       rnd_parked[x] = 1'b0;
       if (!rnd_on) break;
       pick = $urandom_range(99);
@@ -593,6 +601,7 @@
 
   // Readies, credit returns and the sideband sinks change every few hundred cycles
   task rnd_pressure(int s);
+    bit lull;
     while (rnd_on) begin
       if (rnd_events_on) begin
         rnd_calm(s);
@@ -614,7 +623,18 @@
       env.ctrl[s].err_ready_pct = rnd_events_on ? 100 : rnd_stress ? rnd_pick('{5, 0}) :
           rnd_pick('{100, 100, 60, 10});
       rnd_gap_max[s] = rnd_stress ? 0 : rnd_pick('{0, 2, 8, 30});
+
+      // Pause both drivers now and then with this side's NP ready held low, so that reads
+      // of the other side's hosts wait at this port while their own side goes idle
+      lull = $urandom_range(5) == 0;
+      if (lull) begin
+        env.ctrl[s].tx_ready_pct[1] = 0;
+        env.ctrl[s].tx_ready_period[1] = 0;
+        rnd_lulls++;
+        rnd_note(s, "lull with the NP ready held low");
+      end
       cycles($urandom_range(100, 600), s);
+      if (lull) rnd_lulls--;
     end
     rnd_calm(s);
   endtask
@@ -1360,6 +1380,7 @@
     for (int i = 8; i < 12; i++) env.reg_write(s, REG_VEC_MAP + 13'(4 * i), RND_SHARED_VEC);
     env.reg_write(s, REG_COALESCE, rnd_pick('{0, 64, 300}));
     env.reg_write(s, REG_CPL_TIMEOUT, rnd_tick);
+    env.reg_write(s, REG_L1_HYST, rnd_hysteresis());
     env.reg_write(s, REG_ERR_STATUS, 32'h1);
     for (int i = 0; i < 6; i++) env.reg_write(s, REG_CNT_UR + 13'(4 * i), 0);
     for (int i = 0; i < NUM_SPADS; i++) env.reg_write(s, REG_SPAD + 13'(4 * i), 0);
@@ -1635,6 +1656,7 @@
       for (int k = 0; k < 8; k++) rnd_slack[s][k] = 0;
     end
     rnd_hold = '{0, 0};
+    rnd_lulls = 0;
     rnd_link_lost = '{0, 0};
     rnd_short_timeout = '{0, 0};
     rnd_events_on = 1'b0;
@@ -1962,6 +1984,7 @@
   // Both sides at once for a number of cycles, then every check
   task test_random();
     int unsigned checked_before[2][4];
+    int unsigned owed_before[2];
     setup();
     if (!$value$plusargs("RANDOM_CYCLES=%d", rnd_cycles)) rnd_cycles = 100000;
     rnd_trace = $test$plusargs("RANDOM_TRACE");
@@ -1980,6 +2003,7 @@
     say("configuring the random run");
     rnd_configure();
     checked_before = env.sb.checked;
+    owed_before = env.owed.samples;
     say($sformatf("random traffic on both sides for %0d cycles", rnd_cycles));
     rnd_on = 1'b1;
     rnd_stop = 1'b0;
@@ -2061,6 +2085,9 @@
         env.check(env.sb.checked[s][c] > checked_before[s][c], $sformatf(
                   "side %0d class %0d has checks", s, c));
       end
+      env.check(env.owed.samples[s] > owed_before[s], $sformatf(
+                "side %0d L1 permit checked in %0d cycles with reads owed", s,
+                env.owed.samples[s] - owed_before[s]));
       env.completer_on[s] = 1'b1;
     end
   endtask
