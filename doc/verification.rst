@@ -183,6 +183,22 @@ assertion checks the local containment bound at those depths. It runs with
 ``dv/tests/known_issues.txt`` still runs and prints its result, but its
 failure does not fail the target.
 
+An owed-read monitor (``dv/tb/bn_tb_owed.svh``) runs in every top-level test.
+It follows each non-posted request taken at x's receive port, matched by
+requester ID and tag, until the last beat of the completion that ends it has
+left x's transmit port, and fails the test if ``x_l1_permit`` is high in any
+cycle from the second after the take to that beat. A reset of x drops x's
+reads. A read whose answer the specification leaves open (taken while x's link
+is down, sent toward y as y resets, or taken within 16 cycles of y's reset) is
+judged only if its completion later leaves. Each test prints the permit
+samples checked and the reads taken, answered, in doubt and still open per
+side. The random test draws L1_HYST from 0 to 255 with small values most
+often, writes it during traffic, and now and then pauses both drivers while
+one side's non-posted ready is low, so that reads wait at that port while
+their own side is idle. The monitor was shown to fail on a copy without
+bn_owed, in ido_held, the refusal runs, egress_bme_held, timeout_at_port,
+reset_held_writes, np_order, rid_lowest and 2 of 6 random seeds.
+
 The beat rules of tx_beats and the ready rule of rx_ready_hold are checked by
 monitors of both ports that run through all eight tests of the rules_port run
 (default build). The saturation of the counters at 0xFFFFFFFF is not tested.
