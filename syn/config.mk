@@ -65,6 +65,8 @@ endif
 # Timing repair
 # Every unit repairs hold to 10 ps above its requirement, because routing and extraction after
 # the repair took up to 8 ps of hold slack (bn_pm), and a unit repaired to zero ended 0.9 ps
-# short at the fast corner (bn_npt). Port to port paths carry no hold check in a unit alone,
-# so the margin pads none of them.
-export HOLD_SLACK_MARGIN ?= 10
+# short at the fast corner (bn_npt). bn_ord takes 20 ps, because routing took up to 13 ps from
+# its register file read paths. Port to port paths carry no hold check in a unit alone, so the
+# margin pads none of them.
+BN_HOLD_MARGIN_bn_ord = 20
+export HOLD_SLACK_MARGIN ?= $(or $(BN_HOLD_MARGIN_$(DESIGN_NAME)),10)
