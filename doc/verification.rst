@@ -1227,7 +1227,8 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines, and five written for single assertions (see below).
+them on control lines, and nine written by hand, five for single assertions
+of the transmit unit and four for the owed-read status (see below).
 They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
@@ -1318,12 +1319,14 @@ apart fails the target.
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
-make mutants        All 32 rows on the present RTL, two   The unmutated runs passed. 30 killed, 0 survived, m20 and
-                    at a time from an empty ccache and    m21 waived, 798 CPU-seconds with the unmutated runs
+make mutants        All 39 rows on the present RTL, one   The unmutated runs passed. 37 killed, 0 survived, m20 and
+                    at a time from an empty ccache and    m21 waived, 1,330 CPU-seconds with the unmutated runs
                     without ``make test`` results         simulated and the bn_npt unit builds compiled
 dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
                     present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
                                                           to the first failure, which the printed figure leaves out
+dv/mutants/run.sh   m46 to m49, each alone, on the        The unmutated runs passed. 4 killed, 14 to 30 CPU-seconds a
+                    present RTL                           row as printed in three runs, except m48 with 67 to 81
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
@@ -1378,11 +1381,61 @@ raises wake. a_held_no_permit fires instead, once the idle count has run out
 in L1. Only a TLP held off the port, as in cpl_withdrawn_l1, relies on the
 held-at-port bit for its wake.
 
+Rows m46 to m49 were written for the status that keeps a side busy while a
+read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
+``bn_top``). Each names the first test of the default build's owed run that
+kills it.
+
+===== ================= ================================================= ==================== ==============================================================
+Row   Line              Fault                                             Run and test         First failure
+===== ================= ================================================= ==================== ==============================================================
+m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0      Side A's permit high from 8 cycles after the take of a BAR2 read
+m47   bn_top.sv 862     Side A's internal-read count takes forwarded      owed/owed_peer_read  a_int_no_underflow as the peer read is handed to B's register
+                        reads instead of internal ones                                         file
+m48   bn_top.sv 892     Side A's owed-read bit tied low                   owed/owed_peer_read  Side A's permit high while the peer read waits behind the write
+m49   bn_ord_wr.sv 278  The slot term tied low in the write half          owed/owed_hyst0      As m46
+===== ================= ================================================= ==================== ==============================================================
+
+m46 and m49 are the same fault, taken out at either end of the signal.
+owed_peer_read and owed_bar2_read pass with them, because an L1_HYST of 8
+outlasts the few cycles before the serving side's status reaches the
+requester side. Only owed_hyst0 runs with L1_HYST 0. m47 is caught by the
+checker of ``bn_owed``, because the uncounted peer read would take the count
+below zero when it is handed on.
+
+Three terms of the serving side have no row, because no test fails without
+them. Each was left out of ``work_y`` and run against owed_peer_read and
+owed_hyst0, the owed_skew, owed_fast_a and owed_fast_b runs of the default and
+small builds, the narrow build's owed run, l1_reads and cpl_held_l1.
+
+- The read-half term (np_queued, also tried in owed_peer_read as rd_np_owed
+  of ``bn_ord`` tied low). The slot term covers a read until the read half has passed it on,
+  and after that the read waits only in the output stage, which the
+  transmit unit takes at once unless its non-posted buffer is full of reads
+  that the other terms count. The hand-off between the two terms is inside
+  the hold of ``bn_owed``. In the default build's owed run the owed status
+  never changed without it.
+- The register file's answer (int_answer). An answer waits only while the
+  write half toward the requester side is busy, and the queued-toward bit of
+  that side covers the write half. In the default build's owed run side A's
+  owed status fell one cycle early 7 times, each with that bit high.
+- The internal-read count. The transmit unit hands a posted internal
+  operation to the register file ahead of a read, so peer writes that arrive
+  just behind a peer read keep the read in its buffer after its slot has
+  returned. None of the owed tests does that. A peer read of side A with
+  six peer writes behind it, all held behind a write at B's posted port and
+  with L1_HYST 0, fails without the count (A's permit high in 2 cycles) and
+  passes with it. That test is not in the suite.
+
 A row that removes the last use of a signal from an expression changes the
 members of the generated model header, so every C++ file is compiled again
 and the row takes about 130 CPU-seconds instead of about 25. Every row of
 m35 to m39 leaves each signal with a use, and each builds in 15 to 27
-CPU-seconds, 8 to 15 of them in verilation.
+CPU-seconds, 8 to 15 of them in verilation. m48 removes the last use of side
+A's owed-read bit, so ``u_owed_a`` leaves the model and the row takes 70 to
+80 CPU-seconds. m47 inverts the route comparison rather than tying the count
+input low, which keeps every signal in use and costs about 20 CPU-seconds
+instead of 70.
 
 m05 and m30 keep the completion of a peer register read from leaving the
 bridge. Their catching run is cpl_held_l1, whose first round holds such a
