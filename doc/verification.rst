@@ -169,6 +169,7 @@ table_hold                 Writes of one and two dwords to CTRL, the BAR2 regist
 owed_peer_read             A one-dword peer register read of side A queued behind a write that waits at B's low posted ready. A's permit stays low from the second cycle after the take until the completion has left A's port (cycles 150 to 350 sampled), then A enters L1, wake rises once B's ready returns and the answer is exact, from each side. The permit is high while idle before and within 64 cycles after the answer. The owed tests run in the default build with the clocks equal, 0.5% apart and at 455 and 360 MHz both ways, and in the small build with the clocks apart
 owed_bar2_read             The same with a 4-dword BAR2 read (also in the narrow build)
 owed_hyst0                 L1_HYST 0 on both sides and 12 reads of each kind, one at a time: BAR2, BAR4, zero-length, peer register, refused for a clear bus master enable, refused while held at the far port, timed out, local register and unsupported at ingress, with the far side's readies or credits throttled at random. The permit is low in every cycle from the second after each take until the last completion beat leaves, and each answer matches the model
+owed_peer_writes           With L1_HYST 0, a peer register read of side A with three peer writes ahead of or behind it, all held behind a write at B's low posted port. B's transmit unit hands the writes on first, so the read waits there after its slot has returned, and A's permit stays low until its answer has left, in four rounds
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -1250,8 +1251,8 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines, and nine written by hand, five for single assertions
-of the transmit unit and four for the owed-read status (see below).
+them on control lines, and ten written by hand, five for single assertions
+of the transmit unit and five for the owed-read status (see below).
 They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
@@ -1342,14 +1343,15 @@ apart fails the target.
 =================== ===================================== ==========================================================
 Target              Rows                                  Last result
 =================== ===================================== ==========================================================
-make mutants        All 39 rows on the present RTL, one   The unmutated runs passed. 37 killed, 0 survived, m20 and
-                    at a time from an empty ccache and    m21 waived, 1,330 CPU-seconds with the unmutated runs
-                    without ``make test`` results         simulated and the bn_npt unit builds compiled
+make mutants        All 39 rows before m50 was added,     The unmutated runs passed. 37 killed, 0 survived, m20 and
+                    one at a time from an empty ccache    m21 waived, 1,330 CPU-seconds with the unmutated runs
+                    and without ``make test`` results     simulated and the bn_npt unit builds compiled
 dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs passed. 5 killed, 16 to 27 CPU-seconds a
                     present RTL                           row as printed in three runs, plus 0.7 to 1.8 of simulation
                                                           to the first failure, which the printed figure leaves out
 dv/mutants/run.sh   m46 to m49, each alone, on the        The unmutated runs passed. 4 killed, 14 to 30 CPU-seconds a
                     present RTL                           row as printed in three runs, except m48 with 67 to 81
+dv/mutants/run.sh   m50 alone, on the present RTL         The unmutated run passed. Killed, 97 CPU-seconds
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
@@ -1386,7 +1388,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 860     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 893     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1404,20 +1406,22 @@ raises wake. a_held_no_permit fires instead, once the idle count has run out
 in L1. Only a TLP held off the port, as in cpl_withdrawn_l1, relies on the
 held-at-port bit for its wake.
 
-Rows m46 to m49 were written for the status that keeps a side busy while a
+Rows m46 to m50 were written for the status that keeps a side busy while a
 read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
 ``bn_top``). Each names the first test of the default build's owed run that
 kills it.
 
-===== ================= ================================================= ==================== ==============================================================
-Row   Line              Fault                                             Run and test         First failure
-===== ================= ================================================= ==================== ==============================================================
-m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0      Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 862     Side A's internal-read count takes forwarded      owed/owed_peer_read  a_int_no_underflow as the peer read is handed to B's register
-                        reads instead of internal ones                                         file
-m48   bn_top.sv 892     Side A's owed-read bit tied low                   owed/owed_peer_read  Side A's permit high while the peer read waits behind the write
-m49   bn_ord_wr.sv 278  The slot term tied low in the write half          owed/owed_hyst0      As m46
-===== ================= ================================================= ==================== ==============================================================
+===== ================= ================================================= ====================== ================================================================
+Row   Line              Fault                                             Run and test           First failure
+===== ================= ================================================= ====================== ================================================================
+m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
+m47   bn_top.sv 862     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+                        reads instead of internal ones                                           file
+m48   bn_top.sv 892     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m49   bn_ord_wr.sv 278  The slot term tied low in the write half          owed/owed_hyst0        As m46
+m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
+                        side's status                                                            unit behind the peer writes
+===== ================= ================================================= ====================== ================================================================
 
 m46 and m49 are the same fault, taken out at either end of the signal.
 owed_peer_read and owed_bar2_read pass with them, because an L1_HYST of 8
@@ -1426,7 +1430,7 @@ requester side. Only owed_hyst0 runs with L1_HYST 0. m47 is caught by the
 checker of ``bn_owed``, because the uncounted peer read would take the count
 below zero when it is handed on.
 
-Three terms of the serving side have no row, because no test fails without
+Two terms of the serving side have no row, because no test fails without
 them. Each was left out of ``work_y`` and run against owed_peer_read and
 owed_hyst0, the owed_skew, owed_fast_a and owed_fast_b runs of the default and
 small builds, the narrow build's owed run, l1_reads and cpl_held_l1.
@@ -1442,13 +1446,11 @@ small builds, the narrow build's owed run, l1_reads and cpl_held_l1.
   write half toward the requester side is busy, and the queued-toward bit of
   that side covers the write half. In the default build's owed run side A's
   owed status fell one cycle early 7 times, each with that bit high.
-- The internal-read count. The transmit unit hands a posted internal
-  operation to the register file ahead of a read, so peer writes that arrive
-  just behind a peer read keep the read in its buffer after its slot has
-  returned. None of the owed tests does that. A peer read of side A with
-  six peer writes behind it, all held behind a write at B's posted port and
-  with L1_HYST 0, fails without the count (A's permit high in 2 cycles) and
-  passes with it. That test is not in the suite.
+
+The internal-read count has its row, m50, caught by owed_peer_writes. The
+transmit unit hands a posted internal operation to the register file ahead of
+a read, so peer writes that arrive just behind a peer read keep the read in
+its buffer after its slot has returned, and only the count covers it there.
 
 A row that removes the last use of a signal from an expression changes the
 members of the generated model header, so every C++ file is compiled again

@@ -177,7 +177,7 @@ DV_RUNS_large += rules:93:tag_order+bar_sizes+reg_bytes
 
 # L1 permit while a read of a side's hosts is owed. The default build runs it with the clocks
 # equal, 0.5% apart, and at 455 and 360 MHz each way round, the small build with the clocks apart
-DV_OWED_TESTS := owed_peer_read+owed_bar2_read+owed_hyst0
+DV_OWED_TESTS := owed_peer_read+owed_bar2_read+owed_hyst0+owed_peer_writes
 DV_RUNS_default += owed:91:$(DV_OWED_TESTS) owed_skew:96:$(DV_OWED_TESTS) \
   owed_fast_a:97:$(DV_OWED_TESTS) owed_fast_b:98:$(DV_OWED_TESTS)
 DV_RUNS_small += owed_skew:96:$(DV_OWED_TESTS) owed_fast_a:97:$(DV_OWED_TESTS) \

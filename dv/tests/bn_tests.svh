@@ -152,6 +152,7 @@ class bn_tests #(
       "owed_peer_read": test_owed_peer_read();
       "owed_bar2_read": test_owed_bar2_read();
       "owed_hyst0": test_owed_hyst0();
+      "owed_peer_writes": test_owed_peer_writes();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase

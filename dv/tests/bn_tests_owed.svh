@@ -601,3 +601,37 @@
     env.drain();
     env.check(env.sb.pending() == 0, "every read of every kind matched the model");
   endtask
+
+  // A peer register read among peer writes, all behind a write held at the far port
+  // bn_tx hands the writes to the register file ahead of the read, so the read waits in the far
+  // transmit unit after the crossing has freed its slot.
+  task test_owed_peer_writes();
+    bn_tlp write;
+    bn_tlp read;
+    setup();
+    env.reg_write(0, REG_L1_HYST, 0);
+    env.drain();
+    owed_start();
+    cycles(100, 0);
+    for (int round = 0; round < 4; round++) begin
+      say($sformatf("round %0d, the read %s the first peer writes", round,
+                    round[0] ? string'("ahead of") : string'("behind")));
+      env.ctrl[1].tx_ready_pct[CLS_P] = 0;
+      write = make_write(BAR2 + off(32'h7000), 16, BAR_2, 9100 + round);
+      read = owed_reg_tlp(0, REG_PEER_SPAD + 13'd4, 1);
+      owed_arm(0, read, write);
+      void'(env.send(0, write));
+      if (round[0]) void'(env.send(0, read));
+      for (int k = 0; k < 3; k++) env.reg_write(0, REG_PEER_SPAD + 13'(4 * (k + 2)), 32'(k));
+      if (!round[0]) void'(env.send(0, read));
+      for (int k = 0; k < 3; k++) env.reg_write(0, REG_PEER_SPAD + 13'(4 * (k + 2)), 32'(k + 100));
+      cycles(300, 0);
+      env.ctrl[1].tx_ready_pct[CLS_P] = 100;
+      owed_await(0, 4000);
+      owed_judge(0, $sformatf("round %0d", round), CPL_SC);
+      env.drain(4000);
+      cycles(50, 0);
+    end
+    owed_stop();
+    env.check(env.sb.pending() == 0, "every read and write matched the model");
+  endtask
