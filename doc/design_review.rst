@@ -762,12 +762,13 @@ found these cases.
        that waits at y's transmit port, or a peer register read is between
        the crossing and y's register file. If x counts a read only from its
        tag grant at y or once its answer is queued toward x, x has no busy
-       term while it waits. X is then granted L1, and every such read pays
-       an L1 exit.
+       term while it waits. Side x is then granted L1, and every such read
+       pays an L1 exit.
      - Power
      - A read of x's hosts keeps x busy from the cycle it is taken at x's
        receive port until its completion has left x's transmit port, or
        until it ends without one at a link down or reset (Power
        management).
-     - make test-top: owed_peer_read, owed_bar2_read, owed_hyst0, and the
-       owed-read monitor of every test
+     - make test-top: owed_peer_read, owed_bar2_read, owed_hyst0,
+       owed_peer_writes, and the owed-read monitor of every test. make
+       formal: bn_ord owed, owed_contain, owed_legal

@@ -10,7 +10,8 @@ file mkdir $out_dir
 set types [dict create]
 set units {
   bn_rx u_rx_a u_rx_b bn_xlat u_xlat_a u_xlat_b bn_ord u_ord_ab u_ord_ba
-  bn_npt u_npt_ab u_npt_ba bn_tx u_tx_a u_tx_b bn_regs u_regs_a u_regs_b bn_pm u_pm_a u_pm_b
+  bn_npt u_npt_ab u_npt_ba bn_tx u_tx_a u_tx_b bn_regs u_regs_a u_regs_b bn_owed u_owed_a u_owed_b
+  bn_pm u_pm_a u_pm_b
 }
 
 foreach {type a b} $units {

@@ -114,7 +114,7 @@ performance rows are measured in the default build (DATA_W 512).
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
 | Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 174 passed, 0 failed, none listed as a known issue | `make test` (test-top) |
-| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) and 52 seeds of all six builds with the random test's knobs at their edges (4000 to 4503, see the Bernina-NTB test plan) passed on earlier RTL and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
+| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read monitor. Seeds 5000 to 5009 also passed, and 10 seeds (6000 to 6009) with stress, clock stops and the clocks at 455 and 360 MHz. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) and 52 seeds of all six builds with the random test's knobs at their edges (4000 to 4503, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
@@ -124,8 +124,8 @@ performance rows are measured in the default build (DATA_W 512).
 | Mutants, the whole table (30 drawn rows and five written for assertions of the transmit unit, m35 to m39) | every mutant killed or waived | 33 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 596 s on eight cores shared with a layout and two synthesis runs, 2,855 CPU-seconds: simulation lane 2,059 (lint and test 1,291, coverage 2, mutants 766), proof lane 796 (elab 10, formal 786). So at least 23.8 minutes on two cores. Not run on two cores | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 392,928 cells, 63,584 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +527.1 ps at the slow corner and +854.6 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,704 macro pins, worst −21.6 ps), and no register pin misses it. 471 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 188,793 cells, 33,506 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +453.0 ps at the slow corner and +832.0 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,199 cells, 63,594 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +436.8 ps at the slow corner and +874.2 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,594 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,496 cells, 33,516 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +465.0 ps at the slow corner and +858.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 824 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 469 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
@@ -158,7 +158,8 @@ same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
-| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +794.4 ps, +48.5 ps | +917.0 ps, +30.7 ps | about 9 minutes |
+| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +796.4 ps, +56.0 ps | +920.1 ps, +32.6 ps | 10 minutes on two threads, 1.9 GB |
+| bn_owed | 50 | passed: every net routed, 0 DRC violations, its one crossing endpoint under the 1,750 ps max delay with +1,602.1 ps of slack | +847.0 ps, +49.1 ps | +945.6 ps, +28.9 ps | 6 minutes on one thread, 0.9 GB |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
@@ -178,13 +179,14 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
 | u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,223 |
-| u_xlat_a, u_xlat_b | 7,819 and 7,920 | 1,254 | 0 | 1,111 |
-| u_ord_ab, u_ord_ba | 21,765 | 8,934 | 16 fakeregfile_64x64 | 5,187 |
-| u_npt_ab, u_npt_ba | 55,996 and 55,535 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
+| u_xlat_a, u_xlat_b | 7,819 and 8,017 | 1,254 | 0 | 1,111 |
+| u_ord_ab, u_ord_ba | 21,764 | 8,934 | 16 fakeregfile_64x64 | 5,187 |
+| u_npt_ab, u_npt_ba | 56,053 and 55,333 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
 | u_tx_a, u_tx_b | 29,953 and 29,858 | 7,286 | 0 | 6,939 |
-| u_regs_a, u_regs_b | 22,492 and 22,438 | 5,273 | 0 | 5,270 |
-| u_pm_a, u_pm_b | 86 | 11 | 0 | 11 |
-| bn_top | 280,819 | 73,208 | 56 | 63,584 |
+| u_regs_a, u_regs_b | 22,480 and 22,459 | 5,273 | 0 | 5,270 |
+| u_pm_a, u_pm_b | 85 | 11 | 0 | 11 |
+| u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
+| bn_top | 280,850 | 73,218 | 56 | 63,594 |
 
 The other 148 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
 catches, reset synchronizers and link-down registers, and flops that lost their names in
@@ -270,7 +272,30 @@ not passed on every unit and the top-level netlist misses hold before placement.
   ports do not show (rid_lowest checks only what the match orders). No test sends one-beat
   completions back to back on one channel, and drain_gapped_short only reaches the outcome in
   which the gapped write is delivered whole.
+- L1 permit in short gaps, found by reading the RTL and shown in a scratch simulation with
+  L1_HYST 0: a doorbell or message from y handed to x's register file while y's reset is caught
+  leaves no busy term of x high in the second cycle after the hand-off, because x's queued-toward
+  term is masked during y's reset and the MSI-X request is pending a cycle later. A completion
+  timeout of a read on x's link and an unexpected completion at x's completion port pass
+  three registers on their way to the MSI-X request that count as no work, so the permit can
+  read high for two cycles. By reading, the PEER_DOWN link event does the same. The busy list
+  of the specification (Power management) does not name these reports. Wake covers an L1 entry
+  made in those cycles.
+- L1 cost of work that stays at y: a write or read of y's own registers by y's hosts counts as
+  work toward x for 5 to 12 cycles, because the crossing toward x reserves room at the first
+  beat, before the route is known, and a posted one crosses and is dropped in x's read half. It
+  therefore wakes x from L1. A read of x's hosts that is outstanding on y's link when x's link
+  goes down or x resets keeps x busy until its completion or timeout ends it at y, which can
+  take about 10 ms at the reset CPL_TIMEOUT. Power management states both.
+- The owed-read status of bn_owed is proved only in its bn_ord inputs, on one clock with the
+  requester side always up, by induction at 2 non-posted slots and by a 35-step bounded run at
+  8. Its hold of two cycles across the crossing rests on the design argument in Power
+  management and on simulation, which has no metastability, so no test can fail on a hold that
+  is too short.
+- A failing `abc bmc3` run of the bn_ord harness ends as an sby error without a trace, because
+  the trace conversion stops on an assertion. The run still fails the target. Re-running its
+  task with `smtbmc bitwuzla` gives the trace.
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
-- Flops: the full-size netlist holds 63,584 flops, with the ordering data arrays in register
+- Flops: the full-size netlist holds 63,594 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
   broke the local containment bound on earlier RTL, so those depths stay at 8.
