@@ -188,7 +188,7 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
 | bn_top | 280,850 | 73,218 | 56 | 63,594 |
 
-The other 148 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
+The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
 catches, reset synchronizers and link-down registers, and flops that lost their names in
 synthesis.
 
