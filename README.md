@@ -146,15 +146,17 @@ tree latency and skew, wire delay, high-fanout buffering, hold buffers or the re
 
 ### Layout
 
-Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`), whose port budgets
+Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`, bn_owed with
+`syn/owed.sdc`), whose port budgets
 are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
 theirs from a register on the egress clock, because its holding buffers capture them on
 clk_egr, whose tree a unit laid out alone builds apart from clk's. A unit leaves the hold of its
 port to port paths to the top, where `make synth` checks them. bn_ord keeps its data arrays in
 16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl` places by hand at the centre of a die
-of 194.4 um, set by its 7,321 pins. The flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and
-bn_ord's more than 18.8 GB. The fakeram and fakeregfile Liberty files have one corner, so the
-same file serves both corners.
+of 194.4 um, set by its 7,323 pins, and repairs hold with a 20 ps margin instead of 10 ps. The
+flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and bn_ord's
+22.2 GB on two threads, which fits this 24 GB machine only with nothing else running. The
+fakeram and fakeregfile Liberty files have one corner, so the same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
@@ -165,7 +167,7 @@ same file serves both corners.
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,127 | passed: every net routed, 0 DRC violations, 1,625 hold buffers | +140.1 ps, +51.9 ps | +629.9 ps, +11.4 ps | 55 minutes on three threads, 12.2 GB |
-| bn_ord, full size | 49,544 | failed: detailed routing ran out of memory at 18.8 GB on three threads, half way through its first pass, with 2,387 violations open. Global routing passed, with 344 hold buffers added | +3.7 ps, +19.6 ps after global routing | not read | 21 minutes of detailed routing |
+| bn_ord, full size | 49,677 | passed: every net routed, 0 DRC violations, 119 hold buffers, 786 and 34 crossing endpoints under the 1,750 ps max delay | +297.7 ps, +55.7 ps | +666.7 ps, +5.0 ps | 1 hour 51 minutes from clock tree synthesis, detailed routing 89 minutes on two threads, 22.2 GB. Synthesis and placement came from a run with a 10 ps hold margin, which routed with 0 DRC violations but missed fast-corner hold by 2.9 ps |
 
 Every run in the table used the present RTL of its unit and the present constraints, and each
 finished run was read by `make pnr-check`.
@@ -194,18 +196,14 @@ synthesis.
 
 ## Known issues
 
-Each line gives the open item and its reason. The block is not a release, because layout has
-not passed on every unit and the top-level netlist misses hold before placement.
+Each line gives the open item and its reason. The block is not a release, because bn_npt is
+laid out only at a reduced size, the whole top is not laid out, and the top-level netlist
+misses hold before placement.
 
-- Layout: bn_ord has no finished layout. Its detailed route ran out of memory in both tries at
-  full size, past 17.6 GB on earlier RTL and at 18.8 GB on three threads on the present RTL, half
-  way through its first pass. A smaller bn_ord cannot be laid out alone, because its interface
-  ports keep their default widths. Synthesized alone, bn_ord misses hold by 47.8 ps at the
-  input ports that feed the macro write pins, whose 50 ps hold time exceeds the 22.2 ps input
-  hold budget. On the present RTL its global route passed with +3.7 ps of setup and +19.6 ps
-  of hold slack at the slow corner, after the hold repair had added 344 buffers. The fast
-  corner was not read. bn_npt is laid out at the reduced size of its row only. The whole top
-  cannot be laid out here at any size in the parameter table.
+- Layout: bn_npt is laid out at the reduced size of its row only, and the whole top cannot be
+  laid out here at any size in the parameter table. bn_ord's layout fits the machine's memory
+  only on two threads with nothing else running, and its two runs took synthesis and placement
+  from the same start, so a run from scratch at the 20 ps margin has not been made.
 - Top hold before placement: `make synth` fails at both sizes on hold at the top-level outputs
   and at the macro pins (see Measured results), because their registers drive them without the
   hold buffers that only a layout of the top would add. No register pin misses hold.
