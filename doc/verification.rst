@@ -1154,16 +1154,16 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 392,928                      188,793
-Flops                 63,584                       33,506
+Cells                 393,199                      189,496
+Flops                 63,594                       33,516
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +527.1 ps                    +453.0 ps
-Setup, fast corner    +854.6 ps                    +832.0 ps
+Setup, slow corner    +436.8 ps                    +465.0 ps
+Setup, fast corner    +874.2 ps                    +858.8 ps
 Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,598 outputs,   -71.1 ps at 823 outputs,
-                      -21.6 ps at 3,704 macro pins -21.6 ps at 1,376 macro pins
-Crossing endpoints    471 each way, all excepted   470 each way, all excepted
+Hold, fast corner     -71.1 ps at 1,594 outputs,   -71.1 ps at 824 outputs,
+                      -21.6 ps at 3,728 macro pins -21.6 ps at 1,376 macro pins
+Crossing endpoints    470 each way, all excepted   469 each way, all excepted
 ===================== ============================ ============================
 
 The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
