@@ -1123,8 +1123,8 @@ totals are above 90%, so the target passed.
 ========== ======================= ======
 Figure     Measured                Target
 ========== ======================= ======
-Lines      96.9% (1,508 of 1,556)  90%
-Branches   96.9% (3,010 of 3,106)  90%
+Lines      97.0% (1,514 of 1,561)  90%
+Branches   97.1% (3,022 of 3,112)  90%
 User       93.8% (76 of 81)        every cover point of the table hit
 ========== ======================= ======
 
@@ -1504,19 +1504,19 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight cores shared with a layout and two synthesis
-runs, passed in 596 s and 2,855 CPU-seconds, so it needs at least 23.8 minutes
-on two cores of its own. It has not been run to its end on two cores.
+tree with an empty HOME on eight cores, passed in 558 s and 3,466
+CPU-seconds, so it needs at least 28.9 minutes on two cores of its own. It has
+not been run to its end on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  373      1,291   369, 78 and 174 passed, 0 failed
-coverage    1        2       Lines 1,508 of 1,556, branches 3,010 of 3,106, 25 of 25 cover points
-mutants     222      766     33 killed, 0 survived, 2 waived
-elab        12       10      Passed
-formal      237      786     27 passed, 0 failed
-whole run   596      2,855   Passed
+lint, test  368      1,461   369, 78 and 203 passed, 0 failed
+coverage    1        2       Lines 1,514 of 1,561, branches 3,022 of 3,112, 25 of 25 cover points
+mutants     189      978     38 killed, 0 survived, 2 waived
+elab        13       12      Passed
+formal      287      1,013   31 passed, 0 failed
+whole run   558      3,466   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the five top-level builds, the formal step and the

@@ -113,17 +113,17 @@ performance rows are measured in the default build (DATA_W 512).
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 174 passed, 0 failed, none listed as a known issue | `make test` (test-top) |
+| Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 203 passed, 0 failed, none listed as a known issue, each with the owed-read monitor | `make test` (test-top) |
 | Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read monitor. Seeds 5000 to 5009 also passed, and 10 seeds (6000 to 6009) with stress, clock stops and the clocks at 455 and 360 MHz. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) and 52 seeds of all six builds with the random test's knobs at their edges (4000 to 4503, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 96.9% of lines (1,508 of 1,556), 96.9% of branches (3,010 of 3,106), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 27 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 48 | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.0% of lines (1,514 of 1,561), 97.1% of branches (3,022 of 3,112), 25 of 25 cover points hit | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 31 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker (a claimed slot keeps wr_np_claimed high, a read leaving the read half is owed in that cycle and offered or held in the next), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, the whole table (30 drawn rows and five written for assertions of the transmit unit, m35 to m39) | every mutant killed or waived | 33 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up | `make mutants` |
+| Mutants, the whole table (30 drawn rows, five written for assertions of the transmit unit, m35 to m39, and five for the owed-read status, m46 to m50) | every mutant killed or waived | 38 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up, m46 to m50 by the owed tests and a_int_no_underflow | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 596 s on eight cores shared with a layout and two synthesis runs, 2,855 CPU-seconds: simulation lane 2,059 (lint and test 1,291, coverage 2, mutants 766), proof lane 796 (elab 10, formal 786). So at least 23.8 minutes on two cores. Not run on two cores | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 558 s on eight cores, 3,466 CPU-seconds: simulation lane 2,441 (lint and test 1,461, coverage 2, mutants 978), proof lane 1,025 (elab 12, formal 1,013). So at least 28.9 minutes on two cores. Not run on two cores | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,199 cells, 63,594 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +436.8 ps at the slow corner and +874.2 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,594 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,496 cells, 33,516 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +465.0 ps at the slow corner and +858.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 824 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 469 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -239,9 +239,10 @@ misses hold before placement.
   one-beat, well-formed completions, so a completion that changes its tag at a later last beat
   and a malformed one are checked in simulation only. The model of the transmit unit in the
   proofs bounds neither the depth nor the order of its held reads.
-- CI time: `.ci/run` used 2,855 CPU-seconds, so it needs at least 23.8 minutes on two cores of
-  its own if both lanes keep both cores busy. The CPU time of the formal runs and mutant rows
-  varies by up to a third between runs, and CI has not been run to its end on two cores.
+- CI time: `.ci/run` used 3,466 CPU-seconds, so it needs at least 28.9 minutes on two cores of
+  its own if both lanes keep both cores busy, close to the 30-minute aim. The CPU time of the
+  formal runs and mutant rows varies by up to a third between runs, so a run on two cores can
+  exceed 30 minutes, and CI has not been run to its end on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
   under its write enable, and a four-state simulator can hold such a flop unknown through
