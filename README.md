@@ -140,7 +140,7 @@ no document gives and which is an assumption. The hold uncertainty is 20 ps. The
 ports. Every path between the two clocks ends at a synchronizer or a dual-clock array read
 register under a 1,750 ps max delay, below the fastest source period, and carries no hold check.
 `make pnr-check` rejects a layout whose max delays exceed 1,750 ps. Layout repairs hold with a
-10 ps margin. `make synth` checks setup and hold at both corners, which includes the port to
+10 ps margin, and 20 ps in bn_ord. `make synth` checks setup and hold at both corners, which includes the port to
 port paths of every unit, and fails on a negative slack. Before placement it cannot see clock
 tree latency and skew, wire delay, high-fanout buffering, hold buffers or the reset tree.
 
