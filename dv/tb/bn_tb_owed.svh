@@ -54,10 +54,7 @@ class bn_owed_read;
     if (kind_code == TYPE_MEM && hdr_has_data(hdr)) return 1'b1;
     if (hdr_has_data(hdr) && dwords != length) return 1'b1;
     if (kind_code != TYPE_MEM) return 1'b0;
-    if (int'(hdr_addr(hdr) & 64'hfff) + 4 * length > 4096) return 1'b1;
-    if (length == 1 && hdr_last_be(hdr) != 0) return 1'b1;
-    if (length > 1 && (hdr_first_be(hdr) == 0 || hdr_last_be(hdr) == 0)) return 1'b1;
-    return 1'b0;
+    return bn_ref_model::mem_malformed(hdr, dwords);
   endfunction
 endclass
 
@@ -173,11 +170,13 @@ class bn_owed_mon #(
     if (!permit || read.high_cycle != 0) return;
     read.high_cycle = cycle[x];
     read.high_time  = $realtime;
-    if (read.whole && !read.uncertain) begin
-      read.reported = 1'b1;
-      fail($sformatf("%s, L1 permit high in cycle %0d (%0t) while its completion is owed",
-                     describe(x, read), read.high_cycle, read.high_time));
-    end
+    if (read.whole && !read.uncertain) flag_high(x, read);
+  endfunction
+
+  function void flag_high(int x, bn_owed_read read);
+    read.reported = 1'b1;
+    fail($sformatf("%s, L1 permit high in cycle %0d (%0t) while its completion is owed",
+                   describe(x, read), read.high_cycle, read.high_time));
   endfunction
 
   // End the read that a last completion answers. Judge a read that an event left in doubt
@@ -290,11 +289,7 @@ class bn_owed_mon #(
             forget(x, read);
           end else begin
             read.whole = 1'b1;
-            if (read.high_cycle != 0 && !read.uncertain) begin
-              read.reported = 1'b1;
-              fail($sformatf("%s, L1 permit high in cycle %0d (%0t) while its completion is owed",
-                             describe(x, read), read.high_cycle, read.high_time));
-            end
+            if (read.high_cycle != 0 && !read.uncertain) flag_high(x, read);
           end
         end
       end

@@ -284,16 +284,19 @@ class bn_ref_model;
   endfunction
 
   function bit malformed(bn_tlp tlp);
-    logic [3:0] first_be;
-    logic [3:0] last_be;
     if (hdr_fmt(tlp.hdr) == FMT_PREFIX) return 1'b1;
     if (hdr_type(tlp.hdr) != TYPE_MEM) return 1'b0;
-    if (hdr_has_data(tlp.hdr) && tlp.payload_dw() != tlp.len_dw()) return 1'b1;
-    if (int'(tlp.addr() & 64'hfff) + tlp.len_dw() * 4 > 4096) return 1'b1;
-    first_be = hdr_first_be(tlp.hdr);
-    last_be  = hdr_last_be(tlp.hdr);
-    if (tlp.len_dw() == 1 && last_be != 0) return 1'b1;
-    if (tlp.len_dw() > 1 && (first_be == 0 || last_be == 0)) return 1'b1;
+    return mem_malformed(tlp.hdr, tlp.payload_dw());
+  endfunction
+
+  // Length, 4 KB and byte enable rules of a memory request
+  static function bit mem_malformed(logic [HDR_W-1:0] hdr, int unsigned payload_dw);
+    int unsigned length;
+    length = int'(hdr_len_dw(hdr));
+    if (hdr_has_data(hdr) && payload_dw != length) return 1'b1;
+    if (int'(hdr_addr(hdr) & 64'hfff) + length * 4 > 4096) return 1'b1;
+    if (length == 1 && hdr_last_be(hdr) != 0) return 1'b1;
+    if (length > 1 && (hdr_first_be(hdr) == 0 || hdr_last_be(hdr) == 0)) return 1'b1;
     return 1'b0;
   endfunction
 
