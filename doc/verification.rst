@@ -1504,19 +1504,19 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight cores, passed in 558 s and 3,466
-CPU-seconds, so it needs at least 28.9 minutes on two cores of its own. It has
+tree with an empty HOME on eight cores, passed in 481 s and 3,233
+CPU-seconds, so it needs at least 26.9 minutes on two cores of its own. It has
 not been run to its end on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  368      1,461   369, 78 and 203 passed, 0 failed
-coverage    1        2       Lines 1,514 of 1,561, branches 3,022 of 3,112, 25 of 25 cover points
-mutants     189      978     38 killed, 0 survived, 2 waived
-elab        13       12      Passed
-formal      287      1,013   31 passed, 0 failed
-whole run   558      3,466   Passed
+lint, test  310      1,374   369, 78 and 203 passed, 0 failed
+coverage    2        2       Lines 1,514 of 1,561, branches 3,022 of 3,112, 25 of 25 cover points
+mutants     169      852     38 killed, 0 survived, 2 waived
+elab        12       12      Passed
+formal      247      992     31 passed, 0 failed
+whole run   481      3,233   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the five top-level builds, the formal step and the

@@ -123,7 +123,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, the whole table (30 drawn rows, five written for assertions of the transmit unit, m35 to m39, and five for the owed-read status, m46 to m50) | every mutant killed or waived | 38 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up, m46 to m50 by the owed tests and a_int_no_underflow | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 558 s on eight cores, 3,466 CPU-seconds: simulation lane 2,441 (lint and test 1,461, coverage 2, mutants 978), proof lane 1,025 (elab 12, formal 1,013). So at least 28.9 minutes on two cores. Not run on two cores | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 481 s on eight cores, 3,233 CPU-seconds: simulation lane 2,228 (lint and test 1,374, coverage 2, mutants 852), proof lane 1,004 (elab 12, formal 992). So at least 26.9 minutes on two cores. The run before it, on the same RTL, took 3,466 CPU-seconds. Not run on two cores | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,199 cells, 63,594 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +436.8 ps at the slow corner and +874.2 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,594 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,496 cells, 33,516 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +465.0 ps at the slow corner and +858.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 824 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 469 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -239,8 +239,9 @@ misses hold before placement.
   one-beat, well-formed completions, so a completion that changes its tag at a later last beat
   and a malformed one are checked in simulation only. The model of the transmit unit in the
   proofs bounds neither the depth nor the order of its held reads.
-- CI time: `.ci/run` used 3,466 CPU-seconds, so it needs at least 28.9 minutes on two cores of
-  its own if both lanes keep both cores busy, close to the 30-minute aim. The CPU time of the
+- CI time: `.ci/run` used 3,233 and 3,466 CPU-seconds in its last two runs, so it needs at least
+  27 to 29 minutes on two cores of its own if both lanes keep both cores busy, close to the
+  30-minute aim. The CPU time of the
   formal runs and mutant rows varies by up to a third between runs, so a run on two cores can
   exceed 30 minutes, and CI has not been run to its end on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
