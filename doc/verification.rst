@@ -1177,16 +1177,16 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 393,199                      189,496
-Flops                 63,594                       33,516
+Cells                 392,164                      188,760
+Flops                 63,658                       33,562
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +436.8 ps                    +465.0 ps
-Setup, fast corner    +874.2 ps                    +858.8 ps
-Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,594 outputs,   -71.1 ps at 824 outputs,
-                      -21.6 ps at 3,728 macro pins -21.6 ps at 1,376 macro pins
-Crossing endpoints    470 each way, all excepted   469 each way, all excepted
+Setup, slow corner    +482.9 ps                    +472.2 ps
+Setup, fast corner    +867.8 ps                    +856.4 ps
+Hold, slow corner     -8.4 ps at 1,316 outputs     -8.5 ps at 544 outputs
+Hold, fast corner     -71.1 ps at 1,592 outputs,   -71.2 ps at 826 outputs,
+                      -21.6 ps at 3,712 macro pins -21.6 ps at 1,376 macro pins
+Crossing endpoints    475 each way, all excepted   473 each way, all excepted
 ===================== ============================ ============================
 
 The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
@@ -1274,8 +1274,9 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines, and ten written by hand, five for single assertions
-of the transmit unit and five for the owed-read status (see below).
+them on control lines, and sixteen written by hand, five for single assertions
+of the transmit unit, five for the owed-read status and six for the busy
+status toward a side (see below).
 They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
@@ -1375,6 +1376,9 @@ dv/mutants/run.sh   m35 to m39, each alone, on the        The unmutated runs pas
 dv/mutants/run.sh   m46 to m49, each alone, on the        The unmutated runs passed. 4 killed, 14 to 30 CPU-seconds a
                     present RTL                           row as printed in three runs, except m48 with 67 to 81
 dv/mutants/run.sh   m50 alone, on the present RTL         The unmutated run passed. Killed, 97 CPU-seconds
+dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs passed. 6 killed, 18 to 29 CPU-seconds a
+                    present RTL                           row as printed, 121 for m56 from an empty ccache, plus up to
+                                                          64 of simulation to the first failure for m55
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
@@ -1428,6 +1432,31 @@ because the arbiter sees the link state one cycle late, and that request
 raises wake. a_held_no_permit fires instead, once the idle count has run out
 in L1. Only a TLP held off the port, as in cpl_withdrawn_l1, relies on the
 held-at-port bit for its wake.
+
+Rows m51 to m56 were written for the busy status toward a side, which counts
+a request from y's hosts only once its route toward x is decided (``bn_ord``)
+and a completion at y only while its tag is in use (``bn_npt``).
+
+===== ===================== ================================================= ======================
+Row   Line                  Fault                                             Run and test
+===== ===================== ================================================= ======================
+m51   bn_ord_wr.sv 165      Every posted header slot marked forwarded         own/own_regs_idle
+m52   bn_ord_wr.sv 291      The non-posted part counts reads before their     own/own_regs_idle
+                            route is decided
+m53   bn_ord_wr.sv 291      The posted part counts the header reservation     own/own_regs_idle
+m54   bn_ord_wr.sv 181      The forwarded publish reads the next slot's mark  own/own_regs_idle
+m55   bn_ord.sv 380         The forwarded-published count is never cleared    random_edge
+m56   bn_npt_ingress.sv 382 Completions that meet no tag hold the owed status stay/stay_cpl
+===== ===================== ================================================= ======================
+
+The read half's forwarded-published term has no row. With it left out
+(``busy`` of ``bn_ord_rd_p`` as ``!idle`` alone) every top-level test run
+against it passed, because the write half's term covers a forwarded write
+from its header take until its sent count has crossed back. A probe that
+flagged any cycle in which the read half's term was the only busy term fired
+once in nine runs, in reset_held_writes, as a reset of the write side reached
+the read half while writes waited there for credits. The ``busy`` proof checks
+the term (see Formal proofs).
 
 Rows m46 to m50 were written for the status that keeps a side busy while a
 read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
