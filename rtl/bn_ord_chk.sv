@@ -557,7 +557,7 @@ bind bn_ord bn_ord_chk #(
     .alloc_refuse     (alloc.refuse),
     .alloc_hdr        (alloc.hdr),
     .np_refuse_now    (u_rd_np.refuse_now),
-    .np_discarding    (u_rd_np.discard_left_q != '0),
+    .np_discarding    (u_rd_np.discarding),
     .p_sent           (egr.p_sent),
     .rd_drop          (rd_drop),
     .p_data_re        (p_data_re),

@@ -82,6 +82,7 @@ module bn_ord_rd_np
   logic [HDR_W-1:0] head_hdr;
   bn_meta_t head_meta;
   logic head_internal;
+  logic discarding;
   logic discard;
   logic start_int;
   logic start_alloc;
@@ -98,9 +99,12 @@ module bn_ord_rd_np
   assign head_internal = (head_meta.route == ROUTE_INT);
   assign refuse_now = contain || !bus_master_en;
 
-  // Discard entries queued when the requester side went down, withdrawing a tag request so that
-  // no tag is granted to a read that is never sent
-  assign discard = (state_q == NP_HEAD || state_q == NP_ALLOC) && (discard_left_q != '0);
+  // Discard entries while the requester side is down and those queued when it went down
+  // Requests still in the requester's receive and translation stages at the down arrive later,
+  // so the level catches them. The count covers a down that a stopped clock saw only briefly.
+  // A tag request is withdrawn too, so that no tag is granted to a read that is never sent.
+  assign discarding = requester_down || (discard_left_q != '0);
+  assign discard = (state_q == NP_HEAD || state_q == NP_ALLOC) && discarding;
 
   // Start an internal read on a peer slot, a forwarded one on a tag grant
   assign start_int = (state_q == NP_HEAD) && !discard && head_cleared && !stopping &&
@@ -172,7 +176,7 @@ module bn_ord_rd_np
   end
 
   // Tag request, held until granted
-  assign alloc_valid = (state_q == NP_ALLOC) && (discard_left_q == '0);
+  assign alloc_valid = (state_q == NP_ALLOC) && !discarding;
   assign alloc_refuse = refuse_q;
   assign alloc_hdr = head_hdr;
   assign slot_take = start_int && !spare_use;
