@@ -1257,9 +1257,10 @@ tag and is dropped as unexpected, as for any read (Completion timeout and
 quarantine). A tag that a
 link-down flush of y left owed a UR completion is orphaned as well. Its owed
 completion is discarded and the tag is then quarantined, so x never receives
-a completion for a read it has forgotten. Non-posted requests from x still
-queued toward y are discarded without a completion when they reach the head
-of their queue.
+a completion for a read it has forgotten. Non-posted requests from x that
+have not left y's port when x's down state has crossed, including those still
+in x's receive and translation stages at the down, are discarded without a
+completion when they reach the head of their queue.
 Reads and internal register reads of x that have already left the queue and
 wait in y's transmit unit are discarded there, so neither they nor their
 answers reach y's link or x. The tag of a discarded read is quarantined as
