@@ -161,6 +161,7 @@ module bn_ord_fv
       .rd_cfg           (rd_cfg),
       .rd_contain       (rd_contain),
       .rd_requester_down(1'b0),
+      .wr_link_down     (1'b0),
       .p_out            (p_out),
       .np_out           (np_out),
       .cpl_out          (cpl_out),

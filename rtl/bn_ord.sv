@@ -27,6 +27,7 @@ module bn_ord
     input  logic             wr_rd_rst_held,
     input  logic             wr_clk_ing,
     input  logic             wr_clk_egr,
+    input  logic             wr_link_down,
            bn_cfg_if.user    wr_regs_cfg,
            bn_ingress_if.ord ing,
            bn_hdr_if.dst     hdr_in,
@@ -66,7 +67,8 @@ module bn_ord
   localparam int unsigned META_W = $bits(bn_meta_t);
   localparam int unsigned SEQ_W = $clog2(P_HDR_DEPTH) + 2;
   localparam int unsigned P_ENTRY_W = HDR_W + META_W + BEAT_CNT_W;
-  localparam int unsigned NP_ENTRY_W = HDR_W + META_W;
+  localparam int unsigned GEN_W = 2;
+  localparam int unsigned NP_ENTRY_W = HDR_W + META_W + GEN_W;
   localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W;
   localparam int unsigned ORDER_W = 2 * SEQ_W + 1;
   localparam int unsigned PH_IDX_W = $clog2(P_HDR_DEPTH);
@@ -178,6 +180,13 @@ module bn_ord
   logic wr_cpl_busy;
   logic wr_busy_q;
 
+  logic wr_link_down_q;
+  logic down_step;
+  logic [GEN_W-1:0] down_gen_q;
+  logic [GEN_W-1:0] down_gen_next;
+  logic [GEN_W-1:0] down_gray_q;
+  logic [GEN_W-1:0] down_gen_rd;
+
   // Counts seen by the write half
   logic [PH_CW-1:0] p_hdr_released_wr;
   logic [PD_CW-1:0] p_beat_released_wr;
@@ -241,6 +250,7 @@ module bn_ord
       .P_DATA_BEATS(P_DATA_BEATS),
       .NP_DEPTH    (NP_DEPTH),
       .SEQ_W       (SEQ_W),
+      .GEN_W       (GEN_W),
       .QUIET_CYCLES(QUIET_CYCLES)
   ) u_wr (
       .clk            (wr_clk),
@@ -253,6 +263,8 @@ module bn_ord
       .np_admit       (ing.np_admit),
       .beat_valid     (ing.beat_valid),
       .beat_sop       (ing.beat_sop),
+      .down_step      (down_step),
+      .down_gen       (down_gen_q),
       .hdr_valid      (hdr_in.valid),
       .hdr            (hdr_in.hdr),
       .meta           (hdr_in.meta),
@@ -353,6 +365,36 @@ module bn_ord
 
   assign wr_ing_req = p_data_we;
   assign wr_egr_req = cpl_data_we;
+
+  // Count the link downs of the requester side
+  // The non-posted entries carry the count of their admission, and the read half discards those
+  // of an earlier count, so a request taken before a down never leaves, however late its entry
+  // arrives or the down is seen. Like the published counts, the count is cleared by the hold
+  // handshake and stands still while the half is held, and a down lasts far longer than the
+  // crossing, so the Gray code changes one bit at a time.
+  assign down_step = wr_run && wr_link_down && !wr_link_down_q;
+  assign down_gen_next = down_gen_q + GEN_W'(down_step);
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_clear) begin
+      wr_link_down_q <= 1'b1;
+      down_gen_q <= '0;
+      down_gray_q <= '0;
+    end else if (wr_run) begin
+      wr_link_down_q <= wr_link_down;
+      down_gen_q <= down_gen_next;
+      down_gray_q <= down_gen_next ^ (down_gen_next >> 1);
+    end
+  end
+
+  bn_ord_gray_sync #(
+      .WIDTH(GEN_W)
+  ) u_down_pub_sync (
+      .clk  (rd_clk),
+      .rst  (rd_rst),
+      .gray (down_gray_q),
+      .count(down_gen_rd)
+  );
 
   // Published counts toward the read half
   logic [PH_CW-1:0] p_pub_gray;
@@ -765,7 +807,8 @@ module bn_ord
   );
 
   bn_ord_rd_np #(
-      .NP_DEPTH(NP_DEPTH)
+      .NP_DEPTH(NP_DEPTH),
+      .GEN_W   (GEN_W)
   ) u_rd_np (
       .clk           (rd_clk),
       .rst           (rd_half_rst),
@@ -800,6 +843,7 @@ module bn_ord
       .contain       (rd_contain),
       .bus_master_en (rd_cfg.bus_master_en),
       .requester_down(rd_requester_down),
+      .down_gen      (down_gen_rd),
       .idle          (np_idle),
       .busy          (np_busy)
   );

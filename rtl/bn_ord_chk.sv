@@ -39,6 +39,7 @@ module bn_ord_chk
     input logic                       hdr_no_resv,
     input logic      [     PH_CW-1:0] p_open,
     input logic      [     NP_CW-1:0] np_open,
+    input logic      [     NP_CW-1:0] np_early,
     input logic      [     PH_CW-1:0] p_hdr_used,
     input logic      [     PD_CW-1:0] p_beat_used,
     input logic      [     NP_CW-1:0] np_used,
@@ -155,6 +156,10 @@ module bn_ord_chk
   a_np_header_admitted :
   assert property (@(posedge wr_clk) disable iff (wr_rst || !wr_run)
       hdr_valid && !hdr_no_resv && hdr_cls == CLS_NP |-> np_open != '0);
+
+  // Reads kept at the earlier down count are among those still waiting for their header
+  a_np_early_open :
+  assert property (@(posedge wr_clk) disable iff (wr_rst || !wr_run) np_early <= np_open);
 
   // Header without admission, expected only just after a hold
   c_header_unadmitted :
@@ -346,9 +351,6 @@ module bn_ord_chk
       np_refuse_now
   )))));
 
-  a_alloc_discard :
-  assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run) np_discarding |-> !alloc_valid);
-
   a_alloc_refused :
   assert property (@(posedge rd_clk) disable iff (rd_rst || !rd_run)
       alloc_valid && !alloc_ready && np_refuse_now |=> alloc_valid && alloc_refuse);
@@ -506,6 +508,7 @@ bind bn_ord bn_ord_chk #(
     .hdr_no_resv      (hdr_in.meta.no_resv),
     .p_open           (u_wr.p_open_q),
     .np_open          (u_wr.np_open_q),
+    .np_early         (u_wr.np_early_q),
     .p_hdr_used       (u_wr.p_hdr_used_q),
     .p_beat_used      (u_wr.p_beat_used_q),
     .np_used          (u_wr.np_used_q),

@@ -4,8 +4,9 @@ module bn_ord_rd_np
   import bn_pkg::*;
 #(
     parameter int unsigned NP_DEPTH = 8,
+    parameter int unsigned GEN_W = 2,
     localparam int unsigned META_W = $bits(bn_meta_t),
-    localparam int unsigned NP_ENTRY_W = HDR_W + META_W,
+    localparam int unsigned NP_ENTRY_W = HDR_W + META_W + GEN_W,
     localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH),
     localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1
 ) (
@@ -52,6 +53,7 @@ module bn_ord_rd_np
     input logic                  contain,
     input logic                  bus_master_en,
     input logic                  requester_down,
+    input logic [     GEN_W-1:0] down_gen,
 
     output logic idle,
     output logic busy
@@ -69,8 +71,6 @@ module bn_ord_rd_np
   logic [NP_CW-1:0] retired_next;
   logic [NP_IDX_W-1:0] fetch_idx_q;
   logic [NP_IDX_W-1:0] head_idx_q;
-  logic [NP_CW-1:0] discard_left_q;
-  logic requester_down_q;
   logic refuse_q;
   logic out_valid_q;
   logic [NP_CW-1:0] held_q;
@@ -81,6 +81,8 @@ module bn_ord_rd_np
 
   logic [HDR_W-1:0] head_hdr;
   bn_meta_t head_meta;
+  logic [GEN_W-1:0] head_gen;
+  logic [GEN_W-1:0] out_gen_q;
   logic head_internal;
   logic discarding;
   logic discard;
@@ -95,15 +97,15 @@ module bn_ord_rd_np
   logic lost;
   logic spare_use;
 
-  assign {head_meta, head_hdr} = hdr_rdata;
+  assign {head_gen, head_meta, head_hdr} = hdr_rdata;
   assign head_internal = (head_meta.route == ROUTE_INT);
   assign refuse_now = contain || !bus_master_en;
 
-  // Discard entries while the requester side is down and those queued when it went down
-  // Requests still in the requester's receive and translation stages at the down arrive later,
-  // so the level catches them. The count covers a down that a stopped clock saw only briefly.
-  // A tag request is withdrawn too, so that no tag is granted to a read that is never sent.
-  assign discarding = requester_down || (discard_left_q != '0);
+  // Discard the entries that the requester side took before its last link down
+  // Each entry carries the down count of its admission, so the decision does not depend on when
+  // the down state crosses. A tag request is withdrawn too, so that no tag is granted to a read
+  // that is never sent.
+  assign discarding = (head_gen != down_gen);
   assign discard = (state_q == NP_HEAD || state_q == NP_ALLOC) && discarding;
 
   // Start an internal read on a peer slot, a forwarded one on a tag grant
@@ -129,11 +131,8 @@ module bn_ord_rd_np
       retired_q <= '0;
       fetch_idx_q <= '0;
       head_idx_q <= '0;
-      discard_left_q <= '0;
-      requester_down_q <= 1'b0;
       refuse_q <= 1'b0;
     end else begin
-      requester_down_q <= requester_down;
       retired_q <= retired_next;
 
       if (hdr_re) begin
@@ -152,11 +151,6 @@ module bn_ord_rd_np
         refuse_q <= 1'b1;
       end
 
-      if (requester_down && !requester_down_q) begin
-        discard_left_q <= published - retired_next;
-      end else if (retire && discard_left_q != '0) begin
-        discard_left_q <= discard_left_q - 1'b1;
-      end
     end
   end
 
@@ -187,10 +181,12 @@ module bn_ord_rd_np
       out_valid_q <= 1'b0;
       out_hdr <= '0;
       out_meta <= '0;
+      out_gen_q <= '0;
     end else if (load) begin
       out_valid_q <= 1'b1;
       out_hdr <= head_hdr;
       out_meta <= head_meta;
+      out_gen_q <= head_gen;
       if (!head_internal) begin
         out_meta.bridge_tag <= alloc_tag;
       end
@@ -199,9 +195,11 @@ module bn_ord_rd_np
     end
   end
 
-  // Withdraw a held read once its requester is down, or a forwarded one whose tag left use
+  // Withdraw a held read once its requester is down or was down since, or a forwarded one whose
+  // tag left use
   assign out_internal = (out_meta.route == ROUTE_INT);
-  assign withdraw = out_valid_q && (requester_down || (!out_internal && out_dead_q));
+  assign withdraw = out_valid_q &&
+      (requester_down || (out_gen_q != down_gen) || (!out_internal && out_dead_q));
   assign out_valid = out_valid_q && !withdraw;
 
   // Keep the tag check sticky, because a timed-out tag can be granted again later

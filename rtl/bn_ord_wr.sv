@@ -8,12 +8,13 @@ module bn_ord_wr
     parameter int unsigned P_DATA_BEATS = 16,
     parameter int unsigned NP_DEPTH = 8,
     parameter int unsigned SEQ_W = 5,
+    parameter int unsigned GEN_W = 2,
     parameter int unsigned QUIET_CYCLES = 2 * (MAX_PAYLOAD_BYTES * 8 / DATA_W) + 16,
     localparam int unsigned CNT_W = 8,
     localparam int unsigned BEAT_CNT_W = $clog2(MAX_PAYLOAD_BYTES * 8 / DATA_W + 1),
     localparam int unsigned META_W = $bits(bn_meta_t),
     localparam int unsigned P_ENTRY_W = HDR_W + META_W + BEAT_CNT_W,
-    localparam int unsigned NP_ENTRY_W = HDR_W + META_W,
+    localparam int unsigned NP_ENTRY_W = HDR_W + META_W + GEN_W,
     localparam int unsigned PH_IDX_W = $clog2(P_HDR_DEPTH),
     localparam int unsigned PD_IDX_W = $clog2(P_DATA_BEATS),
     localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH),
@@ -35,6 +36,10 @@ module bn_ord_wr
     input  logic                  np_admit,
     input  logic                  beat_valid,
     input  logic                  beat_sop,
+
+    // Link downs of this side
+    input logic             down_step,
+    input logic [GEN_W-1:0] down_gen,
 
     // Header bus
     input logic                 hdr_valid,
@@ -84,6 +89,9 @@ module bn_ord_wr
   logic np_hdr_open;
   logic [PH_CW-1:0] p_open_q;
   logic [NP_CW-1:0] np_open_q;
+  logic [NP_CW-1:0] np_open_next;
+  logic [NP_CW-1:0] np_early_q;
+  logic [GEN_W-1:0] np_gen;
   logic [QUIET_W-1:0] quiet_q;
 
   logic [PH_IDX_W-1:0] admit_idx_q;
@@ -142,9 +150,26 @@ module bn_ord_wr
       np_open_q <= '0;
     end else begin
       p_open_q  <= p_open_q + PH_CW'(p_admit) - PH_CW'(p_hdr_take);
-      np_open_q <= np_open_q + NP_CW'(np_admit) - NP_CW'(np_hdr_take || np_return);
+      np_open_q <= np_open_next;
     end
   end
+
+  assign np_open_next = np_open_q + NP_CW'(np_admit) - NP_CW'(np_hdr_take || np_return);
+
+  // Keep the down count of the reads admitted before a link down
+  // Their headers can still be in the receive and translation stages when the down is seen, and
+  // headers leave in admission order, so the next np_open of them belong to the earlier count.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      np_early_q <= '0;
+    end else if (down_step) begin
+      np_early_q <= np_open_next;
+    end else if ((np_hdr_take || np_return) && np_early_q != '0) begin
+      np_early_q <= np_early_q - 1'b1;
+    end
+  end
+
+  assign np_gen = (np_early_q != '0) ? down_gen - 1'b1 : down_gen;
 
   // Record admitted beats per header slot
   always_ff @(posedge clk) begin
@@ -211,7 +236,7 @@ module bn_ord_wr
   // Non-posted header write with its ordering snapshot
   assign np_we = np_hdr_take;
   assign np_waddr = np_idx_q;
-  assign np_hdr_wdata = {meta, hdr};
+  assign np_hdr_wdata = {np_gen, meta, hdr};
 
   // Carry the posted count beside the snapshot as the anchor of the arrival compare
   always_comb begin
