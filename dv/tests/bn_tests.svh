@@ -162,6 +162,8 @@ class bn_tests #(
       "stay_malformed": test_stay_malformed();
       "stay_cpl": test_stay_cpl();
       "stay_quarantine": test_stay_quarantine();
+      "down_return_first": test_down_return_first();
+      "down_peer_stopped": test_down_peer_stopped();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -178,6 +180,7 @@ class bn_tests #(
   `include "bn_tests_port.svh"
   `include "bn_tests_meet.svh"
   `include "bn_tests_review.svh"
+  `include "bn_tests_down_orphan.svh"
   `include "bn_tests_gaps.svh"
   `include "bn_tests_rules.svh"
   `include "bn_tests_owed.svh"
