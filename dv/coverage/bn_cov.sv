@@ -321,7 +321,7 @@ bind bn_ord bn_cov_ord #(
     .rd_rst           (rd_half_rst),
     .p_sent           (egr.p_sent),
     .sent_next        (sent_next),
-    .np_present       (u_rd_np.state_q == 2'd1 && u_rd_np.discard_left_q == '0),
+    .np_present       (u_rd_np.state_q == 2'd1 && !u_rd_np.discarding),
     .np_cleared       (np_head_cleared),
     .np_tag_wait      (u_rd_np.state_q == 2'd2 && !u_rd_np.refuse_q),
     .np_depart        (u_rd_np.start_int || u_rd_np.granted),
