@@ -286,6 +286,22 @@ completion has entered u_ord_ba, the queue status of u_ord_ba and u_tx_a keep
 A busy as for any TLP toward A. The reads of B's hosts take the mirror path
 through u_owed_b.
 
+A link down of A reaches the read half of u_ord_ab as a count, not only as a
+level. The write half counts the rising edges of A's registered link-down flag
+in two bits, which cross in Gray code beside the published counts, and writes
+every non-posted entry with the count at its admission. A read whose header
+was still in u_rx_a or u_xlat_a when the down was counted keeps the earlier
+count, because headers leave those stages in admission order and the write
+half knows how many admissions still wait for their header. The read half
+discards every entry at the head whose count differs from the one it has
+received, and withdraws its tag request or its output register on the same
+test. The decision thus travels with the entry and depends neither on when
+the down level reaches ``b_clk`` nor on whether ``b_clk`` ran during the down.
+The count wraps after four downs, so an entry could be served only if
+``b_clk`` stayed stopped while A's link went down four times. Reads that have
+left the read half are discarded by u_tx_b, and their tags orphaned by
+u_npt_ab, on the level of A's down state in ``b_clk``.
+
 Each side's reset is released through bn_rst_sync and used synchronously. A
 reset of one side is seen by the other side as a link down of that side, and
 the halves of the crossings in the other domain enter a held reset at a TLP

@@ -236,6 +236,10 @@ DV_RUNS_default += stay:121:$(DV_STAY_TESTS) stay_skew:122:$(DV_STAY_TESTS)
 DV_RUNS_small += stay:121:$(DV_STAY_TESTS)
 DV_ARGS_stay_skew = $(DV_SKEW_AB)
 
+# Reads of a side across its link down and return, with the other side's clock stopped at
+# points through the down
+DV_RUNS_default += down_orphan:7:down_return_first+down_peer_stopped
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \
@@ -307,7 +311,3 @@ $(foreach c,$(DV_CONFIGS),$(eval $(call DV_BUILD_RULE,$(c))))
 $(foreach c,$(DV_CONFIGS),$(foreach r,$(DV_RUNS_$(c)),$(eval $(call DV_RUN_RULE,$(c),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3)))))
 $(foreach r,$(DV_RANDOM_MORE),$(eval DV_ARGS_$(call dv_word,$(r),1) := $(DV_RANDOM_ARGS_$(RANDOM_CONFIG)) $(RANDOM_ARGS)))
 $(foreach r,$(DV_RANDOM_MORE),$(eval $(call DV_RUN_RULE,$(RANDOM_CONFIG),$(call dv_word,$(r),1),$(call dv_word,$(r),2),$(call dv_word,$(r),3))))
-
-# Reads of a side across its link down and return, with the other side's clock stopped at
-# points through the down
-DV_RUNS_default += down_orphan:7:down_return_first+down_peer_stopped
