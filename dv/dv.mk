@@ -236,6 +236,25 @@ DV_RUNS_default += stay:121:$(DV_STAY_TESTS) stay_skew:122:$(DV_STAY_TESTS)
 DV_RUNS_small += stay:121:$(DV_STAY_TESTS)
 DV_ARGS_stay_skew = $(DV_SKEW_AB)
 
+# Non-posted requests of a side whose link goes down, in the default build and in the reduced
+# build at the sizes of the synthesis runs. The reads taken after the return also run with
+# either clock at 455 MHz and the other at 360 MHz. The reduced build takes its completion
+# buffer size through the gate-level comparison's bind, and its runs pass the queue depths
+# to the tests for the local containment bound.
+DV_ORPHAN_TESTS := orphan_read+orphan_bme+orphan_peer+orphan_return
+DV_REDUCED_DEPTHS := P_HDR_DEPTH=4 P_DATA_BEATS=40 CPL_HDR_DEPTH=6 CPL_DATA_BEATS=40
+DV_CONFIGS += reduced
+DV_PARAMS_reduced := -GDATA_W=128 -GNUM_TAGS=8 -GNUM_SEGS=4 -GNUM_RIDS=8 -GNP_DEPTH=8 \
+  $(addprefix -G,$(DV_REDUCED_DEPTHS)) $(DV_FAST_TIMEOUT) +define+BN_GL_CBUF_BYTES=8192 \
+  dv/gl/bn_gl_rtl_sizes.sv
+DV_RUNS_reduced := orphan:141:$(DV_ORPHAN_TESTS)
+DV_ARGS_reduced_orphan := $(addprefix +,$(DV_REDUCED_DEPTHS))
+DV_RUNS_default += orphan:141:$(DV_ORPHAN_TESTS) orphan_fast_a:142:orphan_return \
+  orphan_fast_b:143:orphan_return
+DV_ARGS_orphan_fast_a := +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.777
+DV_ARGS_orphan_fast_b := +A_PERIOD_NS=2.777 +B_PERIOD_NS=2.198
+$(DV_BUILD)/reduced/Vbn_tb_top: dv/gl/bn_gl_rtl_sizes.sv
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \

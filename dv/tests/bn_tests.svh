@@ -162,6 +162,7 @@ class bn_tests #(
       "stay_malformed": test_stay_malformed();
       "stay_cpl": test_stay_cpl();
       "stay_quarantine": test_stay_quarantine();
+      "orphan_read", "orphan_bme", "orphan_peer", "orphan_return": run_orphan(name);
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -184,5 +185,6 @@ class bn_tests #(
   `include "bn_tests_local.svh"
   `include "bn_tests_busy.svh"
   `include "bn_tests_stay.svh"
+  `include "bn_tests_orphan.svh"
   `include "bn_random.svh"
 endclass
