@@ -273,8 +273,8 @@ Queues, tags, power and reset
      - A read waiting for its tag turns into a refusal once containment
        starts, and into a discard, without a tag, when its requester goes
        down.
-     - make test-top: down_drain, random (a_drain_bound, a_alloc_refused
-       and a_alloc_discard assertions)
+     - make test-top: down_drain, random (a_drain_bound and a_alloc_refused
+       assertions), orphan_read
    * - T-3
      - Side A is held in reset. B's read half of the A-to-B crossing is
        held with stale published counts, which read as queued work, so B
@@ -784,5 +784,22 @@ found these cases.
        writes taken against those sent or dropped and reads taken against
        those retired, so a request that stays at y, whether local, refused,
        dropped or malformed, is no work toward x (Power management).
-     - make test-top: own_regs_idle, own_regs_idle_ba, stay_kinds. make
-       formal: bn_ord busy, busy_cover
+     - make test-top: own_regs_idle, own_regs_idle_ba, stay_regs,
+       stay_refused, stay_types, stay_malformed, stay_cpl, stay_quarantine.
+       make formal: bn_ord busy, busy_cover, busy_hold
+   * - U-10
+     - X takes a read in the last cycles before its link goes down, while
+       y has no non-posted credit. Its header is still in x's receive and
+       translation stages, or in the crossing, when y sees the down. If the
+       read half counts the entries to discard once, at the edge of the down
+       level, the read is not among them. It leaves y's port once the
+       credits return after x's link is back, and x takes its completion for
+       a new read with the same tag. A discard on the level alone misses
+       entries that arrive after y's clock stopped during the down.
+     - Data corruption
+     - Every non-posted entry carries the count of its requester's link
+       downs at admission, and the read half discards every entry of an
+       earlier count at the head of its queue (Orphaned reads).
+     - make test-top: orphan_read, orphan_bme, orphan_peer, orphan_return
+       (default and reduced builds, either clock faster),
+       down_return_first, down_peer_stopped
