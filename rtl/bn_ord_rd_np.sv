@@ -83,6 +83,8 @@ module bn_ord_rd_np
   bn_meta_t head_meta;
   logic [GEN_W-1:0] head_gen;
   logic [GEN_W-1:0] out_gen_q;
+  logic [NP_CW-1:0] discard_left_q;
+  logic requester_down_q;
   logic head_internal;
   logic discarding;
   logic discard;
@@ -101,11 +103,13 @@ module bn_ord_rd_np
   assign head_internal = (head_meta.route == ROUTE_INT);
   assign refuse_now = contain || !bus_master_en;
 
-  // Discard the entries that the requester side took before its last link down
-  // Each entry carries the down count of its admission, so the decision does not depend on when
-  // the down state crosses. A tag request is withdrawn too, so that no tag is granted to a read
-  // that is never sent.
-  assign discarding = (head_gen != down_gen);
+  // Discard the entries of a requester that went down
+  // Each entry carries the link-down count of its admission, so an entry whose header was still on
+  // its way at the down is caught however late it arrives, even if this clock stopped through the
+  // down. The level and the entries queued at its rising edge cover a reset of the requester,
+  // which the count does not see. A tag request is withdrawn too, so that no tag is granted to a
+  // read that is never sent.
+  assign discarding = (head_gen != down_gen) || requester_down || (discard_left_q != '0);
   assign discard = (state_q == NP_HEAD || state_q == NP_ALLOC) && discarding;
 
   // Start an internal read on a peer slot, a forwarded one on a tag grant
@@ -131,8 +135,11 @@ module bn_ord_rd_np
       retired_q <= '0;
       fetch_idx_q <= '0;
       head_idx_q <= '0;
+      discard_left_q <= '0;
+      requester_down_q <= 1'b0;
       refuse_q <= 1'b0;
     end else begin
+      requester_down_q <= requester_down;
       retired_q <= retired_next;
 
       if (hdr_re) begin
@@ -151,6 +158,11 @@ module bn_ord_rd_np
         refuse_q <= 1'b1;
       end
 
+      if (requester_down && !requester_down_q) begin
+        discard_left_q <= published - retired_next;
+      end else if (retire && discard_left_q != '0) begin
+        discard_left_q <= discard_left_q - 1'b1;
+      end
     end
   end
 
