@@ -13,6 +13,7 @@ class bn_env #(
   bn_ref_model model;
   bn_scoreboard sb;
   bn_owed_mon #(DATA_W) owed;
+  bn_forgot_mon #(DATA_W) forgot;
   string test_name;
   int unsigned check_failures;
   int unsigned checks_passed;
@@ -41,6 +42,7 @@ class bn_env #(
     model = new(segs, rids, tags, timeout_reset);
     sb = new(model);
     owed = new(vif_a, vif_b);
+    forgot = new(vif_a, vif_b);
     test_name = name;
     check_failures = 0;
     checks_passed = 0;
@@ -228,6 +230,7 @@ class bn_env #(
     ctrl[0].run();
     ctrl[1].run();
     owed.run();
+    forgot.run();
     for (int s = 0; s < 2; s++) begin
       fork
         automatic int side = s;
@@ -465,6 +468,7 @@ class bn_env #(
     base_check_failures = check_failures;
     base_first = '{ctrl[0].tx_first_checked, ctrl[1].tx_first_checked};
     owed.begin_test();
+    forgot.begin_test();
     $display("[%0t] %s: start", $time, name);
   endfunction
 
@@ -477,7 +481,8 @@ class bn_env #(
     sb.settle_pairs();
     sb.report_pending();
     errors   = sb.mismatches - base_mismatches;
-    failures = check_failures - base_check_failures + owed.report(test_name);
+    failures = check_failures - base_check_failures + owed.report(test_name)
+        + forgot.report(test_name);
     protocol = violations() - base_violations;
     passed   = errors == 0 && failures == 0 && protocol == 0;
     for (int s = 0; s < 2; s++) begin

@@ -14,6 +14,7 @@ package bn_tb_pkg;
   `include "bn_tb_ctrl.svh"
   `include "bn_tb_sb.svh"
   `include "bn_tb_owed.svh"
+  `include "bn_tb_forgot.svh"
   `include "bn_tb_env.svh"
   `include "bn_tests.svh"
   /* verilator lint_on DECLFILENAME */

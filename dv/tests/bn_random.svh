@@ -47,6 +47,7 @@
   bit rnd_hold[2];
   bit rnd_parked[2];
   bit rnd_link_lost[2];
+  bit rnd_credits_held[2];
   bit rnd_short_timeout[2];
   bit rnd_events_on;
   bit rnd_events_left;
@@ -1271,6 +1272,86 @@
     rnd_event(s, 11'd33, certain, null);
   endfunction
 
+  // Keep side s's returns of non-posted, and if asked posted, header credits pending, so that
+  // those limits stop advancing until released. The hold ends after four ticks at most, because
+  // a read that waits for credits with its tag granted times out from the seventh tick on.
+  task rnd_hold_credits(int s, bit posted);
+    int unsigned held;
+    held = 0;
+    while (rnd_credits_held[s] && held < 4 * rnd_tick) begin
+      foreach (env.ctrl[s].cred_pending[i]) begin
+        if (env.ctrl[s].cred_pending[i].kind == 2 || posted && env.ctrl[s].cred_pending[i].kind == 0)
+          env.ctrl[s].cred_pending[i].due = env.ctrl[s].cycle + 4;
+      end
+      cycles(1, s);
+      held++;
+    end
+    if (rnd_trace) say($sformatf("side %0d returns its held credits after %0d cycles", s, held));
+    rnd_credits_held[s] = 1'b0;
+  endtask
+
+  // Release the held credits of side s after a number of its cycles
+  task rnd_release_credits(int s, int unsigned delay);
+    cycles(delay, s);
+    rnd_credits_held[s] = 1'b0;
+  endtask
+
+  // Hold side o's header credits and fill the path toward it with reads of side v, so that
+  // some of them are still queued, or wait at o's port, when v's link goes down
+  task rnd_fill_toward(int v, bit posted);
+    int o;
+    int unsigned window;
+    int unsigned count;
+    string kinds;
+    bn_tlp tlp;
+    o = 1 - v;
+    rnd_credits_held[o] = 1'b1;
+    fork
+      rnd_hold_credits(o, posted);
+    join_none
+    if (env.ctrl[o].cred_inf[2]) window = 0;
+    else if (env.ctrl[o].cred_adv[2] > env.ctrl[o].cred_out[2])
+      window = env.ctrl[o].cred_adv[2] - env.ctrl[o].cred_out[2];
+    else window = 0;
+    count = (window < 24 ? window : 24) + $urandom_range(2, 8);
+    repeat (count) begin
+      tlp = rnd_request(v, 1'b0, rnd_read_size(), 1'b0);
+      void'(rnd_send(v, tlp, "read toward held credits at a down"));
+    end
+    if (posted) begin
+      repeat ($urandom_range(2, 6)) begin
+        tlp = rnd_request(v, 1'b1, rnd_write_size(), 1'b0);
+        void'(rnd_send(v, tlp, "write toward held credits at a down"));
+      end
+    end
+    kinds = posted ? "NP and P" : "NP";
+    say($sformatf("side %s holds its %s header credits, side %s sends %0d reads for a window of %0d",
+                  o == 0 ? "A" : "B", kinds, v == 0 ? "A" : "B", count, window));
+    rnd_note(o, {kinds, " header credits held at a down of the other side"});
+    cycles($urandom_range(50, 300), v);
+  endtask
+
+  // Clear side o's bus master enable for a while. Writes of the other side already toward o
+  // may then be dropped at o's egress and counted there, and its reads toward o are refused.
+  // The other side sends nothing new meanwhile, so only TLPs taken before it are met.
+  task rnd_bme_pulse(int o);
+    int v;
+    v = 1 - o;
+    foreach (env.sb.exp_p[o][i]) begin
+      if (env.sb.exp_p[o][i].ingress != v || env.sb.exp_p[o][i].optional) continue;
+      env.sb.exp_p[o][i].optional = 1'b1;
+      rnd_watch_p[o].push_back(env.sb.exp_p[o][i]);
+    end
+    say($sformatf("side %s clears its bus master enable", o == 0 ? "A" : "B"));
+    env.model.side[o].cfg.bus_master_en = 1'b0;
+    env.drive_cfg(o);
+    cycles($urandom_range(20, 300), o);
+    env.model.side[o].cfg.bus_master_en = 1'b1;
+    env.drive_cfg(o);
+    env.sb.delivered_p[v] = env.model.p_count[v];
+    rnd_note(o, "bus master enable cleared after the other side's link returned");
+  endtask
+
   // Link of side v down with TLPs queued at both receive ports, then back with TLPs
   // queued toward it. The controller of the down link finishes the TLP whose first beat was
   // taken and discards every TLP it had not started, as its transaction layer does when the
@@ -1282,6 +1363,9 @@
     int unsigned raced_first;
     int unsigned waited;
     bn_tlp given_up[$];
+    bit held;
+    int unsigned release_at;
+    int unsigned unsent;
     o = 1 - v;
     say($sformatf("link of side %s goes down", v == 0 ? "A" : "B"));
     rnd_approach(v, ready);
@@ -1290,6 +1374,11 @@
       rnd_note(v, "event skipped");
       return;
     end
+
+    // Now and then the other side's header credit limits stop advancing around the down
+    held = $urandom_range(9) < 6;
+    release_at = $urandom_range(2);
+    if (held) rnd_fill_toward(v, $urandom_range(9) < 4);
     rnd_park(o);
     rnd_burst(o, 1'b1, 10, 300);
     rnd_burst(v, 1'b0, 4, 0);
@@ -1303,6 +1392,14 @@
     foreach (given_up[i]) rnd_withdraw(v, given_up[i]);
     say($sformatf("link down meets %0d open expectations, %0d TLPs discarded at side %0d, %s, %s",
                   env.sb.pending(), given_up.size(), v, rnd_port_state(0), rnd_port_state(1)));
+
+    // Count the reads of v that the bridge took and has not yet sent at o's port
+    unsent = 0;
+    foreach (env.sb.exp_np[o][i])
+    if (env.sb.exp_np[o][i].ingress == v && env.sb.exp_np[o][i].request.t_enter != 0) unsent++;
+    say($sformatf("%0d reads of side %s taken and not yet sent at side %s as the link goes down",
+                  unsent, v == 0 ? "A" : "B", o == 0 ? "A" : "B"));
+    if (unsent > 0) rnd_note(v, "link down with reads taken and not yet sent at the other side");
     env.model.side[v].link = LINK_DOWN;
     env.ctrl[v].set_link(LINK_DOWN);
     rnd_link_lost[v] = 1'b1;
@@ -1319,6 +1416,12 @@
     rnd_race(v, v, RND_DOWN);
     env.sb.delivered_p[o] = env.model.p_count[o];
     rnd_link_event(o, 1'b1);
+
+    if (held && release_at == 0) begin
+      fork
+        rnd_release_credits(o, $urandom_range(20, 300));
+      join_none
+    end
 
     // Let the other side run against the down link
     cycles(80, o);
@@ -1344,6 +1447,17 @@
     rnd_race(o, v, RND_UP);
     rnd_race(v, v, RND_UP);
     rnd_link_event(o, 1'b1);
+    if (held && release_at != 0) begin
+      fork
+        rnd_release_credits(o, release_at == 1 ? $urandom_range(0, 20) : $urandom_range(20, 400));
+      join_none
+    end
+
+    // Sometimes the other side's bus master enable is cleared shortly after the return
+    if ($urandom_range(9) < 4) begin
+      cycles($urandom_range(1, 40), o);
+      rnd_bme_pulse(o);
+    end
     cycles(80, o);
     rnd_resume();
     rnd_note(v, "link down");
@@ -1748,6 +1862,7 @@
     rnd_hold = '{0, 0};
     rnd_lulls = 0;
     rnd_link_lost = '{0, 0};
+    rnd_credits_held = '{0, 0};
     rnd_short_timeout = '{0, 0};
     rnd_events_on = 1'b0;
   endtask
