@@ -1345,6 +1345,10 @@
     say($sformatf("side %s clears its bus master enable", o == 0 ? "A" : "B"));
     env.model.side[o].cfg.bus_master_en = 1'b0;
     env.drive_cfg(o);
+
+    // A TLP of the other side behind a dropped write need not wait for it, and which writes
+    // are dropped is not known until the end
+    env.sb.delivered_p[v] = env.model.p_count[v];
     cycles($urandom_range(20, 300), o);
     env.model.side[o].cfg.bus_master_en = 1'b1;
     env.drive_cfg(o);
