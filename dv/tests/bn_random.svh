@@ -707,6 +707,10 @@
     // Complete a read whose requester went away, so that its tag ends
     if (env.model.orphaned[s].exists(tag)) begin
       due = $realtime + period * $urandom_range(20, 200);
+
+      // Answer some of them late, so that the answer can arrive after the requester's link
+      // has returned, well within the timeout
+      if ($urandom_range(1) == 0) due = $realtime + period * $urandom_range(200, 3 * rnd_tick);
       if (rnd_trace)
         say($sformatf("plan %0d parts at side %0d orphaned tag %0d for %s", parts.size(), s, tag,
                       request.describe()));
