@@ -298,7 +298,10 @@ received, and withdraws its tag request or its output register on the same
 test. The decision thus travels with the entry and depends neither on when
 the down level reaches ``b_clk`` nor on whether ``b_clk`` ran during the down.
 The count wraps after four downs, so an entry could be served only if
-``b_clk`` stayed stopped while A's link went down four times. Reads that have
+``b_clk`` stayed stopped while A's link went down four times. A reset of A
+does not step the count, so the read half also discards while A's down state
+(link down or reset) is high in ``b_clk``, and the entries queued when it
+rose, until the held-reset handshake clears the queue. Reads that have
 left the read half are discarded by u_tx_b, and their tags orphaned by
 u_npt_ab, on the level of A's down state in ``b_clk``.
 
