@@ -17,7 +17,7 @@ all outputs go under ``build/``.
 ============== ================================================================ ==========================
 Target         What it runs                                                     Passes when
 ============== ================================================================ ==========================
-test-top       Top-level tests, six parameter builds                            Every unlisted test passes
+test-top       Top-level tests, seven parameter builds                          Every unlisted test passes
 test-npt       bn_npt unit tests, four parameter builds                         Every build ends with 0 failed
 test           test-regmap, test-npt and test-top
 formal         SymbiYosys proofs of bn_ord and bn_npt                           Every run ends as its task expects
@@ -38,14 +38,18 @@ random test). Each simulation runs one or more tests in turn on a
 fixed seed, and every simulation runs as its own make job. A test has passed
 only if its own ``PASSED`` line appears in the log.
 
-The top-level tests run in six builds. The default build has the default
+The top-level tests run in seven builds. The default build has the default
 parameters, small has 8 tags, 4 segments and 8 requester-ID entries, and large
 has 128, 64 and 64. Every build but plain sets CPL_TIMEOUT_RESET to 64, so that
 the read quarantine after reset lasts about 512 cycles. The plain build keeps
 every parameter at its default and checks the reset value of CPL_TIMEOUT. The
 macro build runs the macro models (see Macro build), and the narrow build
-sets DATA_W to 128 for the posted and held-header tests. The throughput,
-translation and read tests run with the two clocks 0.5% apart.
+sets DATA_W to 128 for the posted and held-header tests. The reduced build has
+the sizes of the reduced top of the gate-level runs (GL_TOP_PARAMS), a 128-bit
+data bus with every other size at the smallest that the parameter table
+allows, and runs the orphan tests. Its completion buffer size is set through
+the same bind as in ``make gl-rtl``. The throughput, translation and read
+tests run with the two clocks 0.5% apart.
 
 Each controller model decides its transmit readies from a policy and the link
 state alone, and never from the bridge's valids, as the transmit port rules
@@ -179,6 +183,12 @@ stay_types                 The same for IO, configuration, AtomicOp, locked read
 stay_malformed             The same for malformed requests: payload against Length, 4 KB and segment crossings, the byte-enable rules, TLP prefixes and every class on a wrong channel
 stay_cpl                   The same for Cpl, CplD, CplLk and CplDLk at y's completion port that meet no tag in use, each reported as unexpected at y
 stay_quarantine            The same for reads that y refuses while x's tags are quarantined after a reset of x
+orphan_read                A BAR2 read of x taken 1 to 20 cycles before x's link goes down, with y's NP header credits held, neither leaves y nor is answered, both ways (default and reduced builds, see below)
+orphan_bme                 The same with y's bus master enable cleared after x's link returns
+orphan_peer                A peer scratchpad read of x taken behind a write held at y's egress, 1 to 5 cycles before x's link goes down, is not answered, and the write leaves once
+orphan_return              Reads of x taken 0 to 3 cycles after its link returns are answered, and the read taken before the down is not
+down_return_first          Side A's link down for 300 cycles, then one read taken 0 to 3 cycles after the return, which leaves B and completes
+down_peer_stopped          A read of A taken one cycle before A's link goes down, with B's clock stopped 0 to 12 of its cycles into the down and restarted after the return, neither leaves B nor is answered
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -208,6 +218,29 @@ one side's non-posted ready is low, so that reads wait at that port while
 their own side is idle. The monitor was shown to fail on a copy without
 bn_owed, in ido_held, the refusal runs, egress_bme_held, timeout_at_port,
 reset_held_writes, np_order, rid_lowest and 2 of 6 random seeds.
+
+A forgotten-request monitor (``dv/tb/bn_tb_forgot.svh``) runs beside it in
+every top-level test. A side forgets its outstanding requests when its link
+goes down or its logic is reset, so the monitor opens a new epoch of x at the
+first cycle in which x's link shows down and at every assertion of x's reset,
+also one that starts and ends while x's clock is stopped. It records each
+non-posted request taken at x's receive port by requester ID and tag, and
+ends it at the last beat of the completion that ends it, or at its own last
+beat if it is malformed. A new epoch forgets every request still open. The
+first beat of every completion presented at x's transmit port, checked once
+per presentation, must answer an open request of the current epoch, and a
+completion for a forgotten request or for no request fails the test. A down
+shorter than 4 cycles of x's clock, with no reset in it, can be missed by y,
+which then still answers the requests taken before it, so those requests are
+taken back as open. Each test prints per side the epochs it spanned, the
+requests recorded in each, the completions checked, the reads answered, the
+requests forgotten, malformed or kept through a short down, those still
+open, and the completions for forgotten requests and for no request.
+
+The monitor fired in no test on the present RTL. In the random runs it did
+not fire either on RTL whose read half discarded only the reads queued when
+the requester's down state arrived, so only the directed orphan tests (see
+Orphaned read tests) tell the two designs apart.
 
 In each L1 episode of the random test, the other side's hosts make 2 to 6
 accesses of their own registers once the testbench has seen 64 cycles without
@@ -331,6 +364,24 @@ must be refused when it is taken more than 64 cycles after the reset asserts
 and before the reset is released, and forwarded when it is taken more than 128
 cycles after the release, except a BAR2 or BAR4 read taken before the
 quarantine below ends, which must get UR.
+
+Around six in ten link downs of a side v, the other side o holds back its
+header credit returns, for non-posted requests always and in four of ten of
+those for posted requests as well. Before the down, v sends enough reads to
+use up o's non-posted credit window, up to 24, and 2 to 8 more, with 2 to 6
+writes when the posted credits are held. Some of v's reads are then still
+queued in the crossing, or wait at o's port, when v's link goes down, and the
+test prints how many were taken and not yet sent. The credits come back 20 to
+300 cycles into the down, 0 to 20 cycles after the return or 20 to 400 cycles
+after it, and at the latest 4 ticks of the completion timeout after the hold
+began, because a read that waits for credits with its tag granted times out
+from the seventh tick. In four of ten returns, o's bus master enable is
+cleared 1 to 40 cycles after the return, for 20 to 300 cycles. V sends
+nothing new meanwhile, so only TLPs taken before the clear meet it. Writes of
+v toward o may then be dropped and counted at o, and v's reads toward o are
+refused. Half of the orphaned reads that leave at o are answered 200 cycles
+to 3 ticks after they leave, instead of 20 to 200 cycles, so that some answers
+arrive after the requester's link has returned.
 
 The model computes the read quarantine that follows a reset from the
 specification. It ends 8 ticks of CPL_TIMEOUT_RESET cycles of the reset side's
@@ -608,6 +659,73 @@ neither half ran within 16 cycles of each clock after the release, while the
 traffic checks passed in every round. Whether the read half first ran on a
 READY from before the reset, as in the stopped-clock counterexample, was not
 read from the waveform.
+
+Orphaned read tests
+-------------------
+
+The orphan tests drive the rule of Orphaned reads in the interface
+specification for a non-posted request of side x that is taken just before x's
+link goes down. The write half of ``bn_ord`` writes every non-posted entry
+with a two-bit count of x's link downs at its admission, and a read whose
+header is still in x's receive and translation stages at the down keeps the
+earlier count. The read half discards each entry that reaches the head with a
+count other than the one it has received, or while x is down, and also the
+entries queued when x's down state arrives, which covers a reset of x. The
+assertion a_np_early_open of ``bn_ord_chk`` checks in every run that the reads
+kept at the earlier count are among the admissions still waiting for their
+header.
+
+Each round counts the cycles of x from the take of the request at x's receive
+port, which is cycle 0, and samples each side's ports at the edges of its own
+clock. Y's NP header credits are held at their consumed count from before the
+take, so the request stays inside the bridge until x's link has returned. X's
+link goes down from cycle D and returns after the local containment bound of
+the build plus 100 cycles. CPL_TIMEOUT is 256 cycles on both sides, so the tag
+of a discarded read comes back within the round.
+
+- orphan_read takes a 2-dword BAR2 read with a 4DW header, with D of 1, 2, 3,
+  4, 5, 6, 8 and 20, from side B and then from side A. Y's credits return 150
+  cycles after the link returns.
+- orphan_bme runs the same rounds and clears y's bus master enable 100 cycles
+  after the return, 50 cycles before the credits return.
+- orphan_peer holds y's posted header credits as well, queues a BAR2 write of
+  x at y's egress and then takes a peer scratchpad read of x behind it, with
+  D of 1 to 5.
+- orphan_return returns y's credits with the link and takes new BAR2 reads of
+  x 0, 1, 2 or 3 cycles after the return, one per round with D of 2, and all
+  four in one round with D of 1 and of 5.
+
+In every round no read taken before the down may leave y's NP port and no
+completion for it may reach x. X must make no error report and no MSI-X
+request, ERR_STATUS, CNT_UR, CNT_UNEXP_CPL and CNT_TIMEOUT of x and
+CNT_TIMEOUT and CNT_UNEXP_CPL of y must read 0, and the link must show down
+and up in the cycles set. In orphan_peer the write must leave y exactly once
+after its credits return. In orphan_return every read taken after the return
+must leave y and be answered as the reference model predicts, and no
+completion at x may carry the requester ID and tag of the read before the
+down. The rounds of the other three tests end with a new read of the same
+kind, which must be answered with one completion, and a peer scratchpad read
+must return the value written at y.
+
+The four tests run in the default build with the clocks equal and in the
+reduced build, whose runs pass its queue depths to the tests for the
+containment bound. orphan_return also runs in the default build with either
+clock at 455 MHz and the other at 360 MHz. On RTL whose read half discarded
+only the reads queued when the requester's down state arrived, orphan_read,
+orphan_bme and orphan_peer failed in every round with D of 1 to 5 in both
+builds, and orphan_read and orphan_bme passed with D of 6, 8 and 20. On the
+same RTL orphan_return failed in every round with the clocks equal.
+
+down_return_first and down_peer_stopped (run down_orphan of the default build)
+check both sides of the rule at side A. down_return_first takes A's link down
+for 300 cycles and then takes one read 0, 1, 2 or 3 cycles after the link
+returns, which must leave B and complete at A. down_peer_stopped presents a
+read at A one cycle before A's link goes down, so that its header is still in
+A's receive and translation stages at the down. B's clock stops 0 to 12 of its
+cycles after A's first down cycle, A's link returns 300 of A's cycles later
+and B's clock restarts 50 cycles after that. The read is predicted as
+forwarded, so B's completer would answer it if it left. It must not leave B,
+no completion may reach A, and a read after the 13 rounds must complete.
 
 bn_npt unit tests
 =================
@@ -1274,9 +1392,10 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines, and sixteen written by hand, five for single assertions
-of the transmit unit, five for the owed-read status and six for the busy
-status toward a side (see below).
+them on control lines, and eighteen written by hand, five for single
+assertions of the transmit unit, five for the owed-read status, six for the
+busy status toward a side and two for the down count of non-posted entries
+(see below).
 They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
@@ -1379,6 +1498,9 @@ dv/mutants/run.sh   m50 alone, on the present RTL         The unmutated run pass
 dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs passed. 6 killed, 18 to 29 CPU-seconds a
                     present RTL                           row as printed, 121 for m56 from an empty ccache, plus up to
                                                           64 of simulation to the first failure for m55
+dv/mutants/run.sh   m57 and m58, each alone, on the RTL   2 killed, 172 and 159 CPU-seconds as printed
+                    before the read half also discarded
+                    on the requester's down level
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
@@ -1415,7 +1537,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 893     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 895     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1440,12 +1562,12 @@ and a completion at y only while its tag is in use (``bn_npt``).
 ===== ===================== ================================================= ======================
 Row   Line                  Fault                                             Run and test
 ===== ===================== ================================================= ======================
-m51   bn_ord_wr.sv 165      Every posted header slot marked forwarded         own/own_regs_idle
-m52   bn_ord_wr.sv 291      The non-posted part counts reads before their     own/own_regs_idle
+m51   bn_ord_wr.sv 190      Every posted header slot marked forwarded         own/own_regs_idle
+m52   bn_ord_wr.sv 316      The non-posted part counts reads before their     own/own_regs_idle
                             route is decided
-m53   bn_ord_wr.sv 291      The posted part counts the header reservation     own/own_regs_idle
-m54   bn_ord_wr.sv 181      The forwarded publish reads the next slot's mark  own/own_regs_idle
-m55   bn_ord.sv 380         The forwarded-published count is never cleared    random_edge
+m53   bn_ord_wr.sv 316      The posted part counts the header reservation     own/own_regs_idle
+m54   bn_ord_wr.sv 206      The forwarded publish reads the next slot's mark  own/own_regs_idle
+m55   bn_ord.sv 422         The forwarded-published count is never cleared    random_edge
 m56   bn_npt_ingress.sv 382 Completions that meet no tag hold the owed status stay/stay_cpl
 ===== ===================== ================================================= ======================
 
@@ -1458,6 +1580,19 @@ once in nine runs, in reset_held_writes, as a reset of the write side reached
 the read half while writes waited there for credits. The ``busy`` proof checks
 the term (see Formal proofs).
 
+Rows m57 and m58 were written for the down count that every non-posted entry
+of ``bn_ord`` carries (see Orphaned read tests).
+
+===== ================= ================================================= ==================
+Row   Line              Fault                                             Run and test
+===== ================= ================================================= ==================
+m57   bn_ord_wr.sv 172  A read admitted after a down with its header      orphan/orphan_read
+                        still in the receive or translation stage takes
+                        the new count
+m58   bn_ord.sv 386     The down count crosses in binary instead of Gray  orphan/orphan_read
+                        code
+===== ================= ================================================= ==================
+
 Rows m46 to m50 were written for the status that keeps a side busy while a
 read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
 ``bn_top``). Each names the first test of the default build's owed run that
@@ -1467,10 +1602,10 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 862     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 864     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 892     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
-m49   bn_ord_wr.sv 278  The slot term tied low in the write half          owed/owed_hyst0        As m46
+m48   bn_top.sv 894     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes
 ===== ================= ================================================= ====================== ================================================================
