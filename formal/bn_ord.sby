@@ -21,6 +21,9 @@ busy
 busy_two
 busy_cover
 busy_hold
+down
+down_deep
+down_cover
 
 [options]
 cover: mode cover
@@ -79,6 +82,13 @@ busy_cover: vcd off
 busy_cover: depth 40
 busy_hold: mode bmc
 busy_hold: depth 40
+down: mode bmc
+down: depth 36
+down_deep: mode bmc
+down_deep: depth 40
+down_cover: mode cover
+down_cover: vcd off
+down_cover: depth 40
 
 [engines]
 cover: smtbmc --nomem bitwuzla
@@ -103,6 +113,9 @@ busy: smtbmc bitwuzla
 busy_two: abc bmc3
 busy_cover: smtbmc --nomem bitwuzla
 busy_hold: abc bmc3
+down: abc bmc3
+down_deep: abc bmc3
+down_cover: smtbmc --nomem bitwuzla
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
@@ -127,6 +140,9 @@ busy: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G REFUSE_HOLD=1 -G 
 busy_two: read_slang --top bn_ord_fv -G ONE_CLOCK=0 -G REFUSE_HOLD=1 -G BUSY=1 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 busy_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G REFUSE_HOLD=1 -G BUSY=2 -G CHECKS=0 -G DATA_W=512 -U SYNTHESIS -f files.f -y rtl --libext .sv
 busy_hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -G BUSY=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+down: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+down_deep: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+down_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=2 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]
@@ -136,4 +152,5 @@ bn_fv_clocks.svh
 bn_fv_rst_catch.svh
 bn_ord_owed.svh
 bn_ord_busy.svh
+bn_ord_down.svh
 rtl ../rtl

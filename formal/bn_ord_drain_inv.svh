@@ -224,6 +224,7 @@ always_comb begin
     `BN_FV_INV(p_sent_q == '0 && p_sent_seen_q == '0 && p_fwd_pub_q == '0 && p_fwd_seen_q == '0);
     `BN_FV_INV(dut.u_busy_sync.stage_q[1] == '0);
     if (dut.wr_state != STOP) begin
+      `BN_FV_INV(dut.down_gen_q == '0 && dut.down_gray_q == '0);
       `BN_FV_INV(dut.u_p_pub.count_q == '0 && dut.u_p_pub.pending_q == '0 && dut.u_p_pub.gray_q == '0);
       `BN_FV_INV(dut.u_p_fwd_pub.count_q == '0 && dut.u_p_fwd_pub.pending_q == '0 &&
               dut.u_p_fwd_pub.gray_q == '0);
@@ -259,6 +260,7 @@ always_comb begin
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_p_fwd_pub_sync.u_sync.stage_q[0] == '0);
       `BN_FV_INV(dut.u_sent_sync.u_sync.stage_q[0] == '0);
+      `BN_FV_INV(dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
     end
     if (boot_step >= 5'd5) begin
       `BN_FV_INV(dut.u_p_pub_sync.u_sync.stage_q[1] == '0);
@@ -272,6 +274,7 @@ always_comb begin
       `BN_FV_INV(dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_p_fwd_pub_sync.u_sync.stage_q[1] == '0);
       `BN_FV_INV(dut.u_sent_sync.u_sync.stage_q[1] == '0);
+      `BN_FV_INV(dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
     end
   end
 end
@@ -538,9 +541,24 @@ always_comb begin
     if (dut.u_rd_np.state_q != 2'd0) begin
       `BN_FV_INV(dut.u_rd_np.head_idx_q == n_retired_q[NP_IDX_W-1:0]);
     end
-    `BN_FV_INV(dut.u_rd_np.discard_left_q == '0);
     `BN_FV_INV(dut.u_rd_np.held_q == '0);
-    `BN_FV_INV(!dut.u_rd_np.requester_down_q);
+
+    // Link-down count of every entry, at rest with the link up
+    `BN_FV_INV(dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
+    if (dut.u_rd_np.state_q != 2'd0) begin
+      `BN_FV_INV(dut.np_hdr_rdata[HDR_W+META_W+:2] == '0);
+    end
+    for (int index = 0; index < int'(NP_DEPTH); index++) begin
+      if (GW'(index) < n_take_q - n_fetch_q) begin
+        `BN_FV_INV(dut.u_np_hdr_array.g_flops.g_slice[0].mem[NP_IDX_W'(n_fetch_q + GW'(index))]
+                [HDR_W+META_W+:2] == '0);
+      end
+    end
+  end
+  if (CHECKS[0] && started && both_ran_q) begin
+    `BN_FV_INV(dut.down_gen_q == '0 && dut.down_gray_q == '0);
+    `BN_FV_INV(dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
+    `BN_FV_INV(dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
   end
   if (CHECKS[0] && started && both_ran_q) begin
     `BN_FV_INV(dut.u_np_pub.count_q == NP_CW'(n_pub_q));

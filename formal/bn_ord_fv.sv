@@ -27,6 +27,11 @@ module bn_ord_fv
     parameter bit REFUSE_HOLD = 1'b0,
     // Busy status toward the read side: 1 for its checks, 2 adds covers
     parameter int unsigned BUSY = 0,
+    // Link downs of the requester side: 1 for their checks, 2 adds covers
+    parameter int unsigned DOWN = 0,
+    // Shortest down and shortest link up between downs, in cycles
+    parameter int unsigned DOWN_MIN = 4,
+    parameter int unsigned UP_MIN = 4,
     // Property groups: in-flight bounds, P order, NP order, Cpl order, P wait
     parameter logic [4:0] CHECKS = 5'b11111
 ) (
@@ -63,6 +68,7 @@ module bn_ord_fv
     input logic any_bme,
     input logic any_refuse_done,
     input logic any_pick,
+    input logic any_link_down,
 
     // Resets after the start, hold task only
     input logic any_wr_reset,
@@ -120,6 +126,7 @@ module bn_ord_fv
   logic rd_np_owed;
   logic rd_drop;
   logic rd_contain;
+  logic wr_link_down;
   bn_ctrl_cfg_t rd_cfg;
   bn_cred_limit_t rd_cred;
 
@@ -161,7 +168,7 @@ module bn_ord_fv
       .rd_cfg           (rd_cfg),
       .rd_contain       (rd_contain),
       .rd_requester_down(1'b0),
-      .wr_link_down     (1'b0),
+      .wr_link_down     (wr_link_down),
       .p_out            (p_out),
       .np_out           (np_out),
       .cpl_out          (cpl_out),
@@ -262,6 +269,7 @@ module bn_ord_fv
   // Headers in admission order, at least a cycle after admission
   logic send_p_hdr;
   logic send_np_hdr;
+  logic [5:0] np_down_tag;
   logic p_real;
   logic np_real;
   bn_route_e p_route;
@@ -333,6 +341,7 @@ module bn_ord_fv
       hdr_in.meta.reg_data[SERIAL_W-1:0] = p_written_q;
       hdr_in.meta.reg_data[2*SERIAL_W-1:SERIAL_W] = last_p_of_q[any_req];
       hdr_in.meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] = np_written_q;
+      hdr_in.meta.reg_data[4*SERIAL_W+:6] = np_down_tag;
     end
   end
 
@@ -579,6 +588,7 @@ module bn_ord_fv
   logic np_out_take;
   logic np_refused;
   logic np_withdrawn;
+  logic np_discarded;
   logic cpl_out_take;
 
   assign p_out_take = p_out.valid && p_out.ready && p_out.sop;
@@ -618,6 +628,10 @@ module bn_ord_fv
   // A forwarded read whose tag left use is withdrawn from the output and never leaves
   assign np_withdrawn = dut.u_rd_np.withdraw;
 
+  // A read discarded at the head after a link down is gone as well. It can leave the head in
+  // the cycle that the read ahead of it leaves the output stage.
+  assign np_discarded = dut.u_rd_np.discard;
+
   always_ff @(posedge rd_clk) begin
     if (rd_rst) begin
       tx_held_q <= '0;
@@ -634,7 +648,8 @@ module bn_ord_fv
           SERIAL_W'(egr.p_sent);
       p_gone_q <= p_gone_q + SERIAL_W'(egr.p_sent) + SERIAL_W'(rd_drop);
       p_out_count_q <= p_out_count_q + SERIAL_W'(p_out_take) + SERIAL_W'(rd_drop);
-      np_out_count_q <= np_out_count_q + SERIAL_W'(np_out_take || np_refused || np_withdrawn);
+      np_out_count_q <= np_out_count_q + SERIAL_W'(np_out_take || np_refused || np_withdrawn) +
+          SERIAL_W'(np_discarded);
       cpl_out_count_q <= cpl_out_count_q + SERIAL_W'(cpl_out_take);
     end
   end
@@ -791,6 +806,7 @@ module bn_ord_fv
   end
 
   `include "bn_ord_owed.svh"
+  `include "bn_ord_down.svh"
 
   // Invariants for the induction runs, one clock and one reset at the start.
   // Every count of bn_ord is one bit wider than its queue needs, which is too
@@ -1077,6 +1093,7 @@ module bn_ord_fv
             assert (dut.u_cpl_hdr_rel.count_q == '0 && dut.u_cpl_hdr_rel.pending_q == '0 && dut.u_cpl_hdr_rel.gray_q == '0);
             assert (dut.u_cpl_beat_rel.count_q == '0 && dut.u_cpl_beat_rel.pending_q == '0 && dut.u_cpl_beat_rel.gray_q == '0);
             assert (dut.u_sent.count_q == '0 && dut.u_sent.pending_q == '0 && dut.u_sent.gray_q == '0);
+            assert (dut.down_gen_q == '0 && dut.down_gray_q == '0);
           end
           if (boot_step >= 5'd4) begin
             assert (dut.u_p_pub_sync.u_sync.stage_q[0] == '0);
@@ -1089,6 +1106,7 @@ module bn_ord_fv
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
           end
           if (boot_step >= 5'd5) begin
             assert (dut.u_p_pub_sync.u_sync.stage_q[1] == '0);
@@ -1101,6 +1119,7 @@ module bn_ord_fv
             assert (dut.u_cpl_hdr_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_cpl_beat_rel_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_sent_sync.u_sync.stage_q[1] == '0);
+            assert (dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
           end
           assert (dut.u_rd_p.hdr_idx_q == '0 && dut.u_rd_p.fetched_q == '0 && dut.u_rd_p.sent_q == '0);
           assert (dut.u_wr.admit_idx_q == '0 && dut.u_wr.hdr_idx_q == '0 && dut.u_wr.pub_idx_q == '0);
@@ -1123,11 +1142,12 @@ module bn_ord_fv
           assert (dut.u_wr_cpl.hdr_rel_q == '0);
           assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
           assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
-          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
           assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
           assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
           if (dut.wr_state != STOP) begin
+            assert (dut.down_gen_q == '0 && dut.down_gray_q == '0);
             assert (dut.u_np_pub.count_q == '0 && dut.u_np_pub.pending_q == '0);
             assert (dut.u_np_pub.gray_q == '0);
           end
@@ -1138,6 +1158,8 @@ module bn_ord_fv
             assert (dut.u_np_slot_rel.gray_q == '0);
           end
           if (dut.rd_state == RUN || dut.rd_state == READY) begin
+            assert (dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
+            assert (dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
             assert (dut.u_np_pub_sync.u_sync.stage_q[0] == '0);
             assert (dut.u_np_pub_sync.u_sync.stage_q[1] == '0);
           end
@@ -1767,7 +1789,7 @@ module bn_ord_fv
     if (CHECKS[2]) begin : g_np
       localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
       localparam int unsigned NP_CW = $clog2(NP_DEPTH) + 1;
-      localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t);
+      localparam int unsigned NP_ENTRY_W = HDR_W + $bits(bn_meta_t) + 2;
 
       logic [SERIAL_W-1:0] np_retired;
       logic [SERIAL_W-1:0] np_slot_count;
@@ -1778,6 +1800,7 @@ module bn_ord_fv
       bn_meta_t np_entry_meta;
       logic [SERIAL_W-1:0] np_serial;
       bn_meta_t np_head_meta;
+      logic [1:0] np_head_gen;
 
       function automatic logic [NP_CW-1:0] gray_np(input logic [NP_CW-1:0] value);
         return value ^ (value >> 1);
@@ -1785,6 +1808,7 @@ module bn_ord_fv
 
       assign np_retired = retired[NP_LANE];
       assign np_head_meta = dut.np_hdr_rdata[HDR_W+:$bits(bn_meta_t)];
+      assign np_head_gen = dut.np_hdr_rdata[NP_ENTRY_W-1-:2];
 
       // Follow the freed slots as the release crossing and the write half see them. They
       // lag the retired count while refusals hold their slots.
@@ -1854,10 +1878,14 @@ module bn_ord_fv
 
           // Read half
           assert (dut.u_rd_np.state_q != 2'd3);
-          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
           assert (dut.u_rd_np.held_q == NP_CW'(refusals_q));
           if (!REFUSE_HOLD) assert (!dut.u_rd_np.refuse_q);
+          assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
+          assert (dut.down_gen_q == '0 && dut.down_gray_q == '0);
+          assert (dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
+          assert (dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
           if (lane_head[NP_LANE]) begin
+            assert (np_head_gen == '0);
             assert (np_head_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_retired);
             assert (np_head_meta.route == ROUTE_FWD || np_head_meta.route == ROUTE_INT);
           end
@@ -1876,6 +1904,7 @@ module bn_ord_fv
             if (SERIAL_W'(index) < np_written_q - np_retired) begin
               np_entry = dut.u_np_hdr_array.g_flops.g_slice[0].mem[NP_IDX_W'(np_serial)];
               np_entry_meta = np_entry[HDR_W+:$bits(bn_meta_t)];
+              assert (np_entry[NP_ENTRY_W-1-:2] == '0);
               assert (np_entry_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_serial);
               assert (np_entry_meta.route == ROUTE_FWD || np_entry_meta.route == ROUTE_INT);
             end

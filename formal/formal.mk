@@ -10,7 +10,7 @@ FORMAL_KNOWN := dv/tests/known_issues.txt
 FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clock bn_ord:contain \
                bn_ord:hold bn_ord:legal_one bn_ord:legal_contain bn_ord:legal_hold bn_ord:legal_cover \
                bn_ord:owed bn_ord:owed_contain bn_ord:owed_cover bn_ord:owed_legal \
-               bn_ord:busy bn_ord:busy_cover bn_ord:busy_hold \
+               bn_ord:busy bn_ord:busy_cover bn_ord:busy_hold bn_ord:down bn_ord:down_cover \
                bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:recover_wr bn_ord_hold:recover_rd \
                bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
@@ -21,11 +21,11 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
 # bound of each bn_ord lane from the cycle the link goes down, the check that those
 # start states include long drains, the deep two-clock runs, the handshake bound
 # with two clocks and no depth limit, the bn_ord runs at the smallest header queues
-# of the parameter table that do not fit the CI time, and the busy status of bn_ord
-# with two clocks
+# of the parameter table that do not fit the CI time, the busy status of bn_ord
+# with two clocks, and the link-down discard of bn_ord four cycles deeper than in CI
 FORMAL_DEEP_RUNS := bn_ord_drain:bound_cpl bn_ord_drain:short bn_ord_drain:bound_pn \
                     bn_ord:deep_two bn_ord:deep_cover bn_ord_hold:duration \
-                    bn_ord:legal_two bn_ord:legal_stopped bn_ord:busy_two
+                    bn_ord:legal_two bn_ord:legal_stopped bn_ord:busy_two bn_ord:down_deep
 FORMAL_DEEP_TIMEOUT ?= 28800
 FORMAL_RESULTS := $(foreach r,$(FORMAL_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
 FORMAL_DEEP_RESULTS := $(foreach r,$(FORMAL_DEEP_RUNS),$(FORMAL_DIR)/$(subst :,_,$(r)).result)
