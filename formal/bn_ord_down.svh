@@ -34,7 +34,7 @@ assign link_move = DOWN != 0 && dut.wr_run && dut.rd_run && any_link_down != lin
     link_age_q >= 4'(link_q ? DOWN_MIN : UP_MIN);
 assign link_rise = link_q && link_age_q == 4'd1;
 assign link_fall = !link_q && link_age_q == 4'd1;
-assign wr_link_down = link_q;
+assign wr_link_down = DOWN != 0 && link_q;
 
 always_ff @(posedge wr_clk) begin
   if (wr_rst) begin
