@@ -545,6 +545,8 @@ always_comb begin
 
     // Link-down count of every entry, at rest with the link up
     `BN_FV_INV(dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
+    `BN_FV_INV(dut.u_rd_np.discard_left_q == '0);
+    `BN_FV_INV(!dut.u_rd_np.requester_down_q);
     if (dut.u_rd_np.state_q != 2'd0) begin
       `BN_FV_INV(dut.np_hdr_rdata[HDR_W+META_W+:2] == '0);
     end

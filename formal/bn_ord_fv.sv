@@ -1143,6 +1143,7 @@ module bn_ord_fv
           assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
           assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
           assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
+          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
           assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
           assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
@@ -1881,6 +1882,7 @@ module bn_ord_fv
           assert (dut.u_rd_np.held_q == NP_CW'(refusals_q));
           if (!REFUSE_HOLD) assert (!dut.u_rd_np.refuse_q);
           assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
+          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
           assert (dut.down_gen_q == '0 && dut.down_gray_q == '0);
           assert (dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
