@@ -1498,9 +1498,8 @@ dv/mutants/run.sh   m50 alone, on the present RTL         The unmutated run pass
 dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs passed. 6 killed, 18 to 29 CPU-seconds a
                     present RTL                           row as printed, 121 for m56 from an empty ccache, plus up to
                                                           64 of simulation to the first failure for m55
-dv/mutants/run.sh   m57 and m58, each alone, on the RTL   2 killed, 172 and 159 CPU-seconds as printed
-                    before the read half also discarded
-                    on the requester's down level
+dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123 CPU-seconds as printed
+                    present RTL
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
@@ -1583,15 +1582,15 @@ the term (see Formal proofs).
 Rows m57 and m58 were written for the down count that every non-posted entry
 of ``bn_ord`` carries (see Orphaned read tests).
 
-===== ================= ================================================= ==================
+===== ================= ================================================= =============================
 Row   Line              Fault                                             Run and test
-===== ================= ================================================= ==================
-m57   bn_ord_wr.sv 172  A read admitted after a down with its header      orphan/orphan_read
-                        still in the receive or translation stage takes
+===== ================= ================================================= =============================
+m57   bn_ord_wr.sv 172  A read admitted before a down whose header is     down_orphan/down_peer_stopped
+                        still in the receive or translation stages takes
                         the new count
 m58   bn_ord.sv 386     The down count crosses in binary instead of Gray  orphan/orphan_read
                         code
-===== ================= ================================================= ==================
+===== ================= ================================================= =============================
 
 Rows m46 to m50 were written for the status that keeps a side busy while a
 read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
