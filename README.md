@@ -80,7 +80,7 @@ rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the default, smallest and largest parameter sets and on the macro branches |
-| `make test` | Register map test, bn_npt unit tests and the top-level tests in six builds, including 15 random seeds |
+| `make test` | Register map test, bn_npt unit tests and the top-level tests in seven builds, including 15 random seeds |
 | `make test-random SEEDS=N` | N more random seeds on the default build (outside CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line, branch and cover point totals of the instrumented `make test` runs |
@@ -222,6 +222,18 @@ misses hold before placement.
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
+- A clock stopped through a whole down of the other side: if `y_clk` stops before x's link
+  goes down and runs again only after it has returned, y's units never see the down level. The
+  queue toward y still discards x's earlier reads by their link-down count, but reads that had
+  already left it are not withdrawn in y's transmit unit, x's tags in use at y are not orphaned
+  and completions stored for x are not purged, so their completions can reach x after its
+  return. A reset of x is caught across a stopped clock (bn_rst_catch), a link down is not. The
+  two-bit count itself wraps, so a read could also leave if `y_clk` stayed stopped through four
+  downs of x. Found by reading the RTL, not shown in a test.
+- A request that x's controller presents while x's link is down is taken by bn_rx. The
+  specification does not say what happens to it. It is discarded when it reaches the head of the
+  queue toward y while x's down state is still high in y's clock, which is the case for all but
+  those taken in the last few cycles of the down, and the rest are served after the return.
 - bn_rx counts a header as ingress activity for four cycles after it leaves decode, the depth
   of bn_xlat, which is not visible to it. A change of that depth must change the count.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
