@@ -24,6 +24,8 @@ busy_hold
 down
 down_deep
 down_cover
+level
+level_cover
 
 [options]
 cover: mode cover
@@ -89,6 +91,11 @@ down_deep: depth 40
 down_cover: mode cover
 down_cover: vcd off
 down_cover: depth 40
+level: mode prove
+level: depth 1
+level_cover: mode cover
+level_cover: vcd off
+level_cover: depth 30
 
 [engines]
 cover: smtbmc --nomem bitwuzla
@@ -116,6 +123,8 @@ busy_hold: abc bmc3
 down: abc bmc3
 down_deep: abc bmc3
 down_cover: smtbmc --nomem bitwuzla
+level: smtbmc bitwuzla
+level_cover: smtbmc --nomem bitwuzla
 
 [script]
 cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G COVER=1 -G CHECKS=0 -G DATA_W=256 -G P_DATA_BEATS=16 -G CPL_DATA_BEATS=16 -U SYNTHESIS -f files.f -y rtl --libext .sv
@@ -143,6 +152,8 @@ busy_hold: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G HOLD=1 -G CHECKS=0 -G BU
 down: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 down_deep: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
 down_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G DOWN=2 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
+level: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G INDUCT=1 -G LEVEL=1 -U SYNTHESIS -f files.f -y rtl --libext .sv
+level_cover: read_slang --top bn_ord_fv -G ONE_CLOCK=1 -G LEVEL=2 -G CHECKS=0 -U SYNTHESIS -f files.f -y rtl --libext .sv
 prep -top bn_ord_fv
 
 [files]
@@ -153,4 +164,5 @@ bn_fv_rst_catch.svh
 bn_ord_owed.svh
 bn_ord_busy.svh
 bn_ord_down.svh
+bn_ord_level.svh
 rtl ../rtl

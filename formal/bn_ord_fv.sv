@@ -32,6 +32,10 @@ module bn_ord_fv
     // Shortest down and shortest link up between downs, in cycles
     parameter int unsigned DOWN_MIN = 4,
     parameter int unsigned UP_MIN = 4,
+    // Requester down level toward the read half: 1 for its checks, 2 adds covers
+    parameter int unsigned LEVEL = 0,
+    // Shortest level, in read-half cycles
+    parameter int unsigned LEVEL_MIN = 1,
     // Property groups: in-flight bounds, P order, NP order, Cpl order, P wait
     parameter logic [4:0] CHECKS = 5'b11111
 ) (
@@ -69,6 +73,7 @@ module bn_ord_fv
     input logic any_refuse_done,
     input logic any_pick,
     input logic any_link_down,
+    input logic any_requester_down,
 
     // Resets after the start, hold task only
     input logic any_wr_reset,
@@ -127,6 +132,7 @@ module bn_ord_fv
   logic rd_drop;
   logic rd_contain;
   logic wr_link_down;
+  logic rd_requester_down;
   bn_ctrl_cfg_t rd_cfg;
   bn_cred_limit_t rd_cred;
 
@@ -167,7 +173,7 @@ module bn_ord_fv
       .rd_cred          (rd_cred),
       .rd_cfg           (rd_cfg),
       .rd_contain       (rd_contain),
-      .rd_requester_down(1'b0),
+      .rd_requester_down(rd_requester_down),
       .wr_link_down     (wr_link_down),
       .p_out            (p_out),
       .np_out           (np_out),
@@ -628,8 +634,8 @@ module bn_ord_fv
   // A forwarded read whose tag left use is withdrawn from the output and never leaves
   assign np_withdrawn = dut.u_rd_np.withdraw;
 
-  // A read discarded at the head after a link down is gone as well. It can leave the head in
-  // the cycle that the read ahead of it leaves the output stage.
+  // A read discarded at the head after a link down or during the requester's down level is gone
+  // as well. It can leave the head in the cycle that the read ahead of it leaves the output stage.
   assign np_discarded = dut.u_rd_np.discard;
 
   always_ff @(posedge rd_clk) begin
@@ -807,6 +813,7 @@ module bn_ord_fv
 
   `include "bn_ord_owed.svh"
   `include "bn_ord_down.svh"
+  `include "bn_ord_level.svh"
 
   // Invariants for the induction runs, one clock and one reset at the start.
   // Every count of bn_ord is one bit wider than its queue needs, which is too
@@ -1143,7 +1150,8 @@ module bn_ord_fv
           assert (!dut.u_np_clr.install_q && !dut.u_cpl_clr.install_q);
           assert (dut.u_rd_np.state_q == 2'd0 && !dut.u_rd_cpl.head_valid_q);
           assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
-          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          assert (dut.u_rd_np.discard_left_q == '0);
+          if (LEVEL == 0) assert (!dut.u_rd_np.requester_down_q);
           assert (dut.u_rd_np.held_q == '0);
           assert (!dut.u_rd_np.refuse_q && !dut.u_wr_cpl.last_regs_q && !cpl_out.valid);
           assert (!dut.u_rd_cpl.in_tlp_q && np_out_count_q == '0 && cpl_out_count_q == '0);
@@ -1882,10 +1890,21 @@ module bn_ord_fv
           assert (dut.u_rd_np.held_q == NP_CW'(refusals_q));
           if (!REFUSE_HOLD) assert (!dut.u_rd_np.refuse_q);
           assert (dut.u_wr.np_early_q == '0 && dut.u_rd_np.out_gen_q == '0);
-          assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
+          if (LEVEL == 0) assert (dut.u_rd_np.discard_left_q == '0 && !dut.u_rd_np.requester_down_q);
           assert (dut.down_gen_q == '0 && dut.down_gray_q == '0);
           assert (dut.u_down_pub_sync.u_sync.stage_q[0] == '0);
           assert (dut.u_down_pub_sync.u_sync.stage_q[1] == '0);
+          // Match the discard count and the output stage against the queued mark
+          if (LEVEL != 0) begin
+            if (!level_seen_q) assert (!level_q && dut.u_rd_np.discard_left_q == '0);
+            assert (span(level_queued_q, np_retired) <= SERIAL_W'(NP_DEPTH) ||
+                    span(np_retired, level_queued_q) <= SERIAL_W'(3));
+            assert (dut.u_rd_np.discard_left_q ==
+                    (met(level_queued_q, np_retired) ? '0 : NP_CW'(level_queued_q - np_retired)));
+            if (level_seen_q && dut.u_rd_np.out_valid_q) begin
+              assert (met(level_queued_q, np_out_count_q));
+            end
+          end
           if (lane_head[NP_LANE]) begin
             assert (np_head_gen == '0);
             assert (np_head_meta.reg_data[4*SERIAL_W-1:3*SERIAL_W] == np_retired);
@@ -1913,10 +1932,22 @@ module bn_ord_fv
           end
         end
 
+        // Keep the level marks and the level state in step with the written count
+        if (started && LEVEL != 0) begin
+          assert (level_q || level_cycles_q == '0);
+          assert (dut.u_rd_np.requester_down_q == (level_q && rd_ran_q));
+          if (both_ran_q) assert (rd_ran_q);
+          assert (np_written_ago_q == {pub_seen_q[NP_LANE], lane_pub[NP_LANE]});
+          assert (met(level_queued_q, level_mark_q) && level_mark_q - level_queued_q <= SERIAL_W'(3));
+          assert (met(level_mark_q, np_written_q) &&
+                  np_written_q - level_mark_q <= SERIAL_W'(NP_DEPTH + LEVEL_LAG + 1));
+        end
+
         if (started && !both_ran_q) begin
           assert (np_admitted_q == '0 && np_headers_q == '0 && !np_out.valid);
           assert (!dut.u_wr.np_publish);
           assert (refusals_q == '0 && np_freed_q == '0 && np_slot_seen_q == '0);
+          if (LEVEL != 0) assert (level_mark_q == '0 && level_queued_q == '0);
         end
       end
     end

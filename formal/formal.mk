@@ -11,6 +11,7 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_ord:hold bn_ord:legal_one bn_ord:legal_contain bn_ord:legal_hold bn_ord:legal_cover \
                bn_ord:owed bn_ord:owed_contain bn_ord:owed_cover bn_ord:owed_legal \
                bn_ord:busy bn_ord:busy_cover bn_ord:busy_hold bn_ord:down bn_ord:down_cover \
+               bn_ord:level bn_ord:level_cover \
                bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:recover_wr bn_ord_hold:recover_rd \
                bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
