@@ -816,6 +816,8 @@ bn_ord       busy_two       bmc    abc bmc3         52       Outside CI: the pro
 bn_ord       down           bmc    smtbmc bitwuzla  36       One clock, the requester's link flag free once both halves run (downs and ups of at least 4 cycles): a read admitted at or before a rise of the flag never leaves np_out, is granted a tag or refused, or starts on a peer slot from the third cycle after the rise (the bound is exact), a read admitted after the last rise is never discarded or withdrawn except for a tag that left use, and the properties of one_clock
 bn_ord       down_cover     cover  smtbmc bitwuzla  40       A read whose header arrived after the rise discarded, a read admitted in the first cycle after the return leaving, a held read withdrawn, a waiting tag request dropped, a posted write leaving while the link is down, and the last cycles in which a read from before the rise can still leave or be granted
 bn_ord       down_deep      bmc    smtbmc bitwuzla  40       Outside CI: the properties of down to depth 40
+bn_ord       level          prove  smtbmc bitwuzla  k = 1    One clock, the requester-down level free in every cycle: no read offered, tag request, refusal or internal start while the requester is down, a discard after the down only of a read written before it rose, a read queued in the read half at a rise never sent however short the down, and the properties of one_clock
+bn_ord       level_cover    cover  smtbmc bitwuzla  30       A read written after the rise discarded by the level, a counted read discarded after the fall, a waiting tag request and a held read withdrawn by the down, a posted write leaving during a down, and a read written after a rise leaving after the fall
 bn_ord       deep_two       bmc    abc bmc3         150      Outside CI, not run to the end: the properties of two_clock at a 512-bit bus with 16 posted and 12 completion data beats
 bn_ord       deep_cover     cover  smtbmc bitwuzla  150      Outside CI, not run to the end: at the size of deep_two, every queue full, every header and data pointer, every crossing count and the posted sequence number wrapped, three TLPs of each class gone
 bn_ord_hold  cover          cover  smtbmc yices     40       One clock: the start handshake ends, and after a reset of each half and of both, the handshake ends
