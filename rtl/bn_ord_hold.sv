@@ -28,6 +28,7 @@ module bn_ord_hold #(
   localparam logic [1:0] SETTLE_CYCLES = 2'd2;
 
   hold_state_e state_q;
+  hold_state_e state_next;
   hold_state_e peer;
   logic [1:0] peer_sync;
   logic caught_sync;
@@ -119,26 +120,26 @@ module bn_ord_hold #(
   assign counts_idle = (state_q == HOLD_CLEAR) || (state_q == HOLD_READY);
   assign clear = ((state_q == HOLD_STOP) && peer_answers) || (rst && counts_idle);
 
-  always_ff @(posedge clk) begin
+  // Reset through the next-state logic
+  // The reset value of bit 1 depends on the state. Written as a flop reset, synthesis folded bit 0
+  // into a mux on its own output, which a four-state netlist never leaves from power-up.
+  always_comb begin
+    state_next = state_q;
     if (rst) begin
       // Step back from READY through CLEAR to keep the one-bit rule
-      if (state_q == HOLD_READY) begin
-        state_q <= HOLD_CLEAR;
-      end else begin
-        state_q <= HOLD_STOP;
-      end
+      state_next = hold_state_e'({state_q == HOLD_READY, 1'b1});
     end else begin
       case (state_q)
         HOLD_RUN: begin
           if (peer_leaving && boundary) begin
-            state_q <= HOLD_STOP;
+            state_next = HOLD_STOP;
           end
         end
         // Leave STOP only on the peer's own reset states, never on a READY or
         // RUN that may be a value left over from before the peer's clock ran
         HOLD_STOP: begin
           if (peer_answers) begin
-            state_q <= HOLD_CLEAR;
+            state_next = HOLD_CLEAR;
           end
         end
         // Stay in CLEAR while the peer is in STOP or reset, so the peer can see
@@ -146,23 +147,27 @@ module bn_ord_hold #(
         // samples READY has already sampled the cleared counts.
         HOLD_CLEAR: begin
           if (peer_running) begin
-            state_q <= HOLD_STOP;
+            state_next = HOLD_STOP;
           end else if (!peer_leaving) begin
-            state_q <= HOLD_READY;
+            state_next = HOLD_READY;
           end
         end
         // Return to CLEAR when the peer starts over. Its synchronized reset
         // arrives a cycle ahead of its STOP.
         HOLD_READY: begin
           if (peer_leaving) begin
-            state_q <= HOLD_CLEAR;
+            state_next = HOLD_CLEAR;
           end else if (drained && (peer == HOLD_READY || peer_running)) begin
-            state_q <= HOLD_RUN;
+            state_next = HOLD_RUN;
           end
         end
-        default: state_q <= HOLD_STOP;
+        default: state_next = HOLD_STOP;
       endcase
     end
+  end
+
+  always_ff @(posedge clk) begin
+    state_q <= state_next;
   end
 
   assign state = state_q;
