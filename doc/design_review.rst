@@ -802,4 +802,6 @@ found these cases.
        earlier count at the head of its queue (Orphaned reads).
      - make test-top: orphan_read, orphan_bme, orphan_peer, orphan_return
        (default and reduced builds, either clock faster),
-       down_return_first, down_peer_stopped
+       down_return_first, down_peer_stopped, and the forgotten-request
+       monitor of every test. make formal: bn_ord down, down_cover, level,
+       level_cover
