@@ -35,8 +35,8 @@ coverage_off -file "*rtl/bn_credit.sv" -lines 60-66
 coverage_off -file "*rtl/bn_regs_err.sv" -lines 74-79
 
 // Every two-bit code is a named hold state, so the default arm cannot be reached.
-// match: default: state_q <= HOLD_STOP;
-coverage_off -file "*rtl/bn_ord_hold.sv" -lines 163
+// match: default: state_next = HOLD_STOP;
+coverage_off -file "*rtl/bn_ord_hold.sv" -lines 164
 
 // A tag state is only ever loaded with reset or one of its six named values, so the
 // default arm cannot be reached.
