@@ -937,8 +937,9 @@ among them, as a bounded run to depth 36. Run to depth 48, it had cleared 37
 steps after about 360 CPU-seconds, the last step alone taking 200. On the
 shared machine the CI runs legal_one, legal_contain, legal_hold and
 legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
-legal_stopped, which run outside CI, in 231 and 104. The 27 runs of ``make
-formal`` took 587 CPU-seconds in all, run one at a time.
+legal_stopped, which run outside CI, in 231 and 104. The 38 runs of ``make
+formal`` took 2,785 CPU-seconds in the last CI run, eight at a time on a
+machine shared with a layout run.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
@@ -1269,14 +1270,15 @@ totals are above 90%, so the target passed.
 ========== ======================= ======
 Figure     Measured                Target
 ========== ======================= ======
-Lines      97.0% (1,514 of 1,561)  90%
-Branches   97.1% (3,022 of 3,112)  90%
-User       93.8% (76 of 81)        every cover point of the table hit
+Lines      95.6% (1,820 of 1,903)  90%
+Branches   95.0% (3,578 of 3,766)  90%
+User       83.9% (78 of 93)        every cover point of the table hit
 ========== ======================= ======
 
-The five unhit user points are copies of c_cbuf_full in builds whose tests
-never fill the completion buffer. The point is hit in the other builds, which
-is what the cover point check counts.
+The 15 unhit user points are copies of points in builds whose tests never
+reach them, such as c_cbuf_full in builds that never fill the completion
+buffer. Each point is hit in another build, which is what the cover point
+check counts.
 
 Synthesis checks
 ================
@@ -1300,16 +1302,16 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 392,164                      188,760
-Flops                 63,658                       33,562
+Cells                 395,814                      189,647
+Flops                 63,722                       33,626
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +482.9 ps                    +472.2 ps
-Setup, fast corner    +867.8 ps                    +856.4 ps
-Hold, slow corner     -8.4 ps at 1,316 outputs     -8.5 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,592 outputs,   -71.2 ps at 826 outputs,
-                      -21.6 ps at 3,712 macro pins -21.6 ps at 1,376 macro pins
-Crossing endpoints    475 each way, all excepted   473 each way, all excepted
+Setup, slow corner    +470.4 ps                    +438.6 ps
+Setup, fast corner    +862.8 ps                    +874.5 ps
+Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
+Hold, fast corner     -71.1 ps at 1,593 outputs,   -71.1 ps at 825 outputs,
+                      -21.6 ps at 3,752 macro pins -21.6 ps at 1,376 macro pins
+Crossing endpoints    479 each way, all excepted   477 each way, all excepted
 ===================== ============================ ============================
 
 The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
@@ -1695,20 +1697,21 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight cores, passed in 481 s and 3,233
-CPU-seconds, so it needs at least 26.9 minutes on two cores of its own. It has
-not been run to its end on two cores.
+tree with an empty HOME on eight cores shared with a layout run, passed in
+1,586 s and 8,141 CPU-seconds. By that figure it needs over an hour on two
+cores of its own. It has not been run on two cores, and the share of the CPU
+time that the shared machine added was not measured.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  310      1,374   369, 78 and 203 passed, 0 failed
-coverage    2        2       Lines 1,514 of 1,561, branches 3,022 of 3,112, 25 of 25 cover points
-mutants     169      852     38 killed, 0 survived, 2 waived
-elab        12       12      Passed
-formal      247      992     31 passed, 0 failed
-whole run   481      3,233   Passed
+lint, test  1,060    2,924   369, 78 and 245 passed, 0 failed
+coverage    4        3       Lines 1,820 of 1,903, branches 3,578 of 3,766, every cover point hit
+mutants     522      2,402   46 killed, 0 survived, 2 waived
+elab        35       26      Passed
+formal      726      2,785   38 passed, 0 failed
+whole run   1,586    8,141   Passed
 =========== ======== ======= ======================================================================
 
-The largest shares left are the five top-level builds, the formal step and the
+The largest shares left are the seven top-level builds, the formal step and the
 top-level simulations.

@@ -111,21 +111,21 @@ performance rows are measured in the default build (DATA_W 512).
 | 512-byte reads, completer latency 1.5 us | at least 90% of the completion payload rate | 90.8% | `make test` (read_perf) |
 | Datapath clock enables at 10% load, writes one way | active in under 15% of cycles | worst group 9.9% (A ingress), B egress 8.6% | `make test` (power) |
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
-| L1 permit after the last TLP toward an idle side | within 64 cycles | 40 cycles (36 after the last completion), 45 and 36 under mixed load | `make test` (power, l1_reads, power_mixed) |
+| L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (36 after the last completion), 45 and 36 under mixed load, 38 to 40 while the other side's hosts access their own registers | `make test` (power, l1_reads, power_mixed, own_regs_idle, own_regs_idle_ba) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, six builds (the macro and narrow builds among them), with 15 random seeds | all pass | 203 passed, 0 failed, none listed as a known issue, each with the owed-read monitor | `make test` (test-top) |
-| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read monitor. Seeds 5000 to 5009 also passed, and 10 seeds (6000 to 6009) with stress, clock stops and the clocks at 455 and 360 MHz. 63 other seeds (1000 to 1044 default, 1100 to 1109 small, 1200 to 1207 large) and 52 seeds of all six builds with the random test's knobs at their edges (4000 to 4503, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
+| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 245 passed, 0 failed, none listed as a known issue, each with the owed-read and forgotten-request monitors | `make test` (test-top) |
+| Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read and forgotten-request monitors and with the other side's credits held and its bus master enable cleared around link downs, 526 CPU-seconds of simulation. Earlier seeds (1000 to 1209, 4000 to 4503, 5000 to 5009 and 6000 to 6009, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 97.0% of lines (1,514 of 1,561), 97.1% of branches (3,022 of 3,112), 25 of 25 cover points hit | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 31 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker (a claimed slot keeps wr_np_claimed high, a read leaving the read half is owed in that cycle and offered or held in the next), the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded depths 34 to 60, covers at 26 to 48 | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.6% of lines (1,820 of 1,903), 95.0% of branches (3,578 of 3,766), every cover point of the test plan hit (78 of 93 copies across the builds) | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 38 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker, the busy status toward the read side, the read half's discard while the requester is down and of the entries queued when it went down, the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded: the discard by link-down count to 36 steps (no read admitted before a down leaves from the third cycle after it, no later read discarded), and other depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, the whole table (30 drawn rows, five written for assertions of the transmit unit, m35 to m39, and five for the owed-read status, m46 to m50) | every mutant killed or waived | 38 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI). m35 to m39 are killed by a_held_wake, a_p_master, a_np_master, a_np_tag_live and a_np_requester_up, m46 to m50 by the owed tests and a_int_no_underflow | `make mutants` |
+| Mutants, the whole table (30 drawn rows and 18 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, and two for the link-down count, m57 and m58) | every mutant killed or waived | 46 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 481 s on eight cores, 3,233 CPU-seconds: simulation lane 2,228 (lint and test 1,374, coverage 2, mutants 852), proof lane 1,004 (elab 12, formal 992). So at least 26.9 minutes on two cores. The run before it, on the same RTL, took 3,466 CPU-seconds. Not run on two cores | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 393,199 cells, 63,594 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +436.8 ps at the slow corner and +874.2 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,594 output ports, worst −71.1 ps, and 3,728 macro pins, worst −21.6 ps), and no register pin misses it. 470 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,496 cells, 33,516 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +465.0 ps at the slow corner and +858.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 824 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 469 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,586 s on eight cores shared with a layout run, 8,141 CPU-seconds: simulation lane 5,329 (lint and test 2,924, coverage 3, mutants 2,402), proof lane 2,811 (elab 26, formal 2,785). Not run on two cores. By its CPU time it would take over an hour on two cores, see Known issues | `.ci/run` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 395,814 cells, 63,722 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +470.4 ps at the slow corner and +862.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,752 macro pins, worst −21.6 ps), and no register pin misses it. 479 crossing endpoints each way, all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,647 cells, 33,626 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +438.6 ps at the slow corner and +874.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 825 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 477 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
@@ -166,7 +166,7 @@ fakeram and fakeregfile Liberty files have one corner, so the same file serves b
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
-| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,127 | passed: every net routed, 0 DRC violations, 1,625 hold buffers | +140.1 ps, +51.9 ps | +629.9 ps, +11.4 ps | 55 minutes on three threads, 12.2 GB |
+| bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,039 | passed: every net routed, 0 DRC violations, 1,898 hold buffers | +183.9 ps, +39.7 ps | +629.2 ps, +6.1 ps | 3 hours 34 minutes on three threads on a shared machine, detailed routing 2 hours 37 minutes, 12.1 GB |
 | bn_ord, full size | 49,677 | passed: every net routed, 0 DRC violations, 119 hold buffers, 786 and 34 crossing endpoints under the 1,750 ps max delay | +297.7 ps, +55.7 ps | +666.7 ps, +5.0 ps | 1 hour 51 minutes from clock tree synthesis, detailed routing 89 minutes on two threads, 22.2 GB. Synthesis and placement came from a run with a 10 ps hold margin, which routed with 0 DRC violations but missed fast-corner hold by 2.9 ps |
 
 Every run in the table used the present RTL of its unit and the present constraints, and each
@@ -181,14 +181,14 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
 | u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,223 |
-| u_xlat_a, u_xlat_b | 7,819 and 8,017 | 1,254 | 0 | 1,111 |
-| u_ord_ab, u_ord_ba | 21,764 | 8,934 | 16 fakeregfile_64x64 | 5,187 |
-| u_npt_ab, u_npt_ba | 56,053 and 55,333 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
+| u_xlat_a, u_xlat_b | 7,819 and 8,002 | 1,254 | 0 | 1,111 |
+| u_ord_ab, u_ord_ba | 21,980 and 21,978 | 8,998 | 16 fakeregfile_64x64 | 5,251 |
+| u_npt_ab, u_npt_ba | 55,788 and 55,537 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
 | u_tx_a, u_tx_b | 29,953 and 29,858 | 7,286 | 0 | 6,939 |
-| u_regs_a, u_regs_b | 22,480 and 22,459 | 5,273 | 0 | 5,270 |
+| u_regs_a, u_regs_b | 22,480 and 22,410 | 5,273 | 0 | 5,270 |
 | u_pm_a, u_pm_b | 85 | 11 | 0 | 11 |
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
-| bn_top | 280,850 | 73,218 | 56 | 63,594 |
+| bn_top | 281,155 | 73,346 | 56 | 63,722 |
 
 The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
 catches, reset synchronizers and link-down registers, and flops that lost their names in
@@ -238,29 +238,34 @@ misses hold before placement.
   of bn_xlat, which is not visible to it. A change of that depth must change the count.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
   invariants are proved at the smallest queues. The deep runs of `make formal-deep` (the
-  completion and posted lane bounds, 150-step two-clock runs and the handshake bound without a
-  depth limit) have no result. On the present RTL the handshake bound ran 5,400 CPU-seconds
-  without closing, and the completion lane bound found no counterexample to frame 65 in 1,500
-  CPU-seconds and was stopped undecided. The posted lane bound and the 150-step runs ran on
-  earlier RTL only. bn_npt's delivery bound is checked in simulation only (a_drain_bound,
-  a_delivery_bound, down_drain). With two clocks, NP and Cpl order, loss and duplication are
-  bounded at 52 steps. Most bn_ord runs in CI use 2 non-posted
-  and 2 completion header slots, below the parameter table's minimum. At the minimum (8 and 6)
-  the one-clock properties are a bounded run of 36 steps, not an induction, and the two-clock
-  and stopped-clock runs of that size are in `make formal-deep`. The bn_npt proofs send only
+  completion and posted lane bounds, 150-step two-clock runs, the handshake bound without a
+  depth limit and the deeper link-down run) were not run on the present RTL. On earlier RTL the
+  handshake bound ran 5,400 CPU-seconds without closing, and the completion lane bound found no
+  counterexample to frame 65 in 1,500 CPU-seconds and was stopped undecided. bn_npt's delivery
+  bound is checked in simulation only (a_drain_bound, a_delivery_bound, down_drain). With two
+  clocks, NP and Cpl order, loss and duplication are bounded at 52 steps. Most bn_ord runs in
+  CI use 2 non-posted and 2 completion header slots, below the parameter table's minimum. At
+  the minimum (8 and 6) the one-clock properties are a bounded run of 36 steps, not an
+  induction, and the two-clock and stopped-clock runs of that size are in `make formal-deep`.
+  The proofs of the read half's discard toward a requester that went down are one-clock only:
+  the link-down count is a bounded run of 36 steps, and the down level with the entries queued
+  at its edge is an induction, each with the other held still. The bn_npt proofs send only
   one-beat, well-formed completions, so a completion that changes its tag at a later last beat
   and a malformed one are checked in simulation only. The model of the transmit unit in the
   proofs bounds neither the depth nor the order of its held reads.
-- CI time: `.ci/run` used 3,233 and 3,466 CPU-seconds in its last two runs, so it needs at least
-  27 to 29 minutes on two cores of its own if both lanes keep both cores busy, close to the
-  30-minute aim. The CPU time of the
-  formal runs and mutant rows varies by up to a third between runs, so a run on two cores can
-  exceed 30 minutes, and CI has not been run to its end on two cores.
+- CI time: the last `.ci/run` used 8,141 CPU-seconds on eight cores shared with a layout run
+  and other jobs, against 3,233 in the run before the new builds, tests, proofs and mutant rows
+  of the link-down discard on a quieter machine. By either figure and the work added it needs
+  more than its 30-minute aim on two cores of its own. CI has not been run on two cores, and the
+  share of the rise that comes from the shared machine rather than the added work was not
+  measured.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
   under its write enable, and a four-state simulator can hold such a flop unknown through
-  reset. The present netlist passes, but an earlier netlist of the reduced top held one tag
-  state flop unknown through reset and failed the check.
+  reset. A state register whose reset value depends on its own state can be folded the same
+  way, which is why bn_ord_hold resets its state through the next-state logic. The present
+  netlist passes, but the check depends on how synthesis maps these registers, and earlier
+  netlists of the reduced top failed it.
 - Gate-level test: `make gl-test` runs the posted, reads and tx_stall tests on the synthesized
   netlist of the reduced top only. The full-size and routed netlists have not been simulated.
 - Refusal slots: bn_ord counts the non-posted slots that refusals hold, and bn_npt_drain counts
@@ -306,6 +311,6 @@ misses hold before placement.
   the trace conversion stops on an assertion. The run still fails the target. Re-running its
   task with `smtbmc bitwuzla` gives the trace.
 - The build at the smallest queue depths and the NP_DEPTH 32 build run outside CI.
-- Flops: the full-size netlist holds 63,594 flops, with the ordering data arrays in register
+- Flops: the full-size netlist holds 63,722 flops, with the ordering data arrays in register
   file macros. Cutting the posted and completion header queues to their minimum (4 and 6)
   broke the local containment bound on earlier RTL, so those depths stay at 8.
