@@ -36,7 +36,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 # Die sides of the units whose pins need a longer edge than their cells
-# bn_pm has 2,400 pins, bn_rx 4,648, bn_xlat 2,869 and bn_ord 7,323, at about 10 pin places
+# bn_pm has 2,400 pins, bn_rx 4,648, bn_xlat 2,869 and bn_ord 7,452, at about 10 pin places
 # per micron.
 BN_DIE_SIDE_bn_ord = 194.4
 BN_DIE_SIDE_bn_owed = 21.6

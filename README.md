@@ -153,9 +153,9 @@ theirs from a register on the egress clock, because its holding buffers capture 
 clk_egr, whose tree a unit laid out alone builds apart from clk's. A unit leaves the hold of its
 port to port paths to the top, where `make synth` checks them. bn_ord keeps its data arrays in
 16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl` places by hand at the centre of a die
-of 194.4 um, set by its 7,323 pins, and repairs hold with a 20 ps margin instead of 10 ps. The
+of 194.4 um, set by its 7,452 pins, and repairs hold with a 20 ps margin instead of 10 ps. The
 flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and bn_ord's
-22.2 GB on two threads, which fits this 24 GB machine only with nothing else running. The
+21.7 to 22.2 GB on two threads, which fits this 24 GB machine only with nothing else running. The
 fakeram and fakeregfile Liberty files have one corner, so the same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
@@ -167,10 +167,13 @@ fakeram and fakeregfile Liberty files have one corner, so the same file serves b
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,039 | passed: every net routed, 0 DRC violations, 1,898 hold buffers | +183.9 ps, +39.7 ps | +629.2 ps, +6.1 ps | 3 hours 34 minutes on three threads on a shared machine, detailed routing 2 hours 37 minutes, 12.1 GB |
-| bn_ord, full size | 49,677 | passed: every net routed, 0 DRC violations, 119 hold buffers, 786 and 34 crossing endpoints under the 1,750 ps max delay | +297.7 ps, +55.7 ps | +666.7 ps, +5.0 ps | 1 hour 51 minutes from clock tree synthesis, detailed routing 89 minutes on two threads, 22.2 GB. Synthesis and placement came from a run with a 10 ps hold margin, which routed with 0 DRC violations but missed fast-corner hold by 2.9 ps |
+| bn_ord, full size, RTL of d46e926 | 49,644 | passed: every net routed, 0 DRC violations, 327 hold buffers, 791 and 34 crossing endpoints under the 1,750 ps max delay | +183.1 ps, +49.6 ps | +646.1 ps, +2.8 ps | 4 hours 40 minutes from scratch, detailed routing 3 hours 4 minutes on two threads, 21.7 GB |
 
-Every run in the table used the present RTL of its unit and the present constraints, and each
-finished run was read by `make pnr-check`.
+Every run in the table used the present RTL of its unit and the present constraints, except
+bn_ord's. The layout of bn_ord's present RTL (commit 2cbbbfc) did not finish: its detailed
+route was stopped in its second detailed-routing pass, with 11,070 violations open after the first, about 1 hour 40 minutes after it started. The bn_ord row is its last finished layout, of the RTL of
+commit d46e926, which is older than the discard by link-down count and the reset of the hold
+state through its next-state logic. Each finished run was read by `make pnr-check`.
 
 ### Cells, flops and macros per unit
 
@@ -201,9 +204,10 @@ laid out only at a reduced size, the whole top is not laid out, and the top-leve
 misses hold before placement.
 
 - Layout: bn_npt is laid out at the reduced size of its row only, and the whole top cannot be
-  laid out here at any size in the parameter table. bn_ord's layout fits the machine's memory
-  only on two threads with nothing else running, and its two runs took synthesis and placement
-  from the same start, so a run from scratch at the 20 ps margin has not been made.
+  laid out here at any size in the parameter table. bn_ord's present RTL is not laid out: its
+  run did not finish (see the layout table), and its last finished layout is of commit d46e926.
+  bn_ord's layout fits the machine's memory only on two threads with nothing else running, and
+  a run from scratch takes four to five hours.
 - Top hold before placement: `make synth` fails at both sizes on hold at the top-level outputs
   and at the macro pins (see Measured results), because their registers drive them without the
   hold buffers that only a layout of the top would add. No register pin misses hold.
