@@ -170,8 +170,9 @@ fakeram and fakeregfile Liberty files have one corner, so the same file serves b
 | bn_ord, full size, RTL of d46e926 | 49,644 | passed: every net routed, 0 DRC violations, 327 hold buffers, 791 and 34 crossing endpoints under the 1,750 ps max delay | +183.1 ps, +49.6 ps | +646.1 ps, +2.8 ps | 4 hours 40 minutes from scratch, detailed routing 3 hours 4 minutes on two threads, 21.7 GB |
 
 Every run in the table used the present RTL of its unit and the present constraints, except
-bn_ord's. The layout of bn_ord's present RTL (commit 2cbbbfc) did not finish: its detailed
-route was stopped in its second detailed-routing pass, with 11,070 violations open after the first, about 1 hour 40 minutes after it started. The bn_ord row is its last finished layout, of the RTL of
+bn_ord's. The layout of bn_ord's present RTL (commit 2cbbbfc) did not finish. Its detailed
+route was stopped two hours after it started on two threads, halfway through its first repair
+pass with 8,380 violations open. The bn_ord row is its last finished layout, of the RTL of
 commit d46e926, which is older than the discard by link-down count and the reset of the hold
 state through its next-state logic. Each finished run was read by `make pnr-check`.
 
