@@ -200,9 +200,9 @@ synthesis.
 
 ## Known issues
 
-Each line gives the open item and its reason. The block is not a release, because bn_npt is
-laid out only at a reduced size, the whole top is not laid out, and the top-level netlist
-misses hold before placement.
+Each line gives the open item and its reason. The block is not a release, because bn_ord's
+present RTL is not laid out, bn_npt is laid out only at a reduced size, the whole top is not
+laid out, and the top-level netlist misses hold before placement.
 
 - Layout: bn_npt is laid out at the reduced size of its row only, and the whole top cannot be
   laid out here at any size in the parameter table. bn_ord's present RTL is not laid out: its
