@@ -150,6 +150,7 @@ DV_ARGS_random12 := +RANDOM_CYCLES=60000
 # enable, a requester that goes down, and a completion held off the port as the link goes to L1
 DV_RUNS_default += egress_bme_short:81:egress_bme_short requester_down_ready:82:requester_down_ready \
   cpl_withdrawn_l1:83:cpl_withdrawn_l1
+DV_RUNS_default += egress_bme_long:89:egress_bme_long
 
 # Design review cases at the transmit port and on the completion path
 DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_credit_window \

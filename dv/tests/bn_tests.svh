@@ -111,6 +111,8 @@ class bn_tests #(
       "timeout_at_port": test_timeout_at_port();
       "egress_bme_held": test_egress_bme_held();
       "egress_bme_short": test_egress_bme_short();
+      "egress_bme_long": test_egress_bme_long();
+      "egress_bme_long_ready": test_egress_bme_long_ready();
       "egress_requester_down": test_egress_requester_down();
       "requester_down_ready": test_requester_down_ready();
       "cpl_held_l1": test_cpl_held_l1();

@@ -486,26 +486,26 @@
     check_timeout_log(reads, 1);
   endtask
 
-  // Writes or reads waiting inside side B's transmit unit when its bus master enable falls.
+  // Writes or reads waiting inside a side's transmit unit when its bus master enable falls.
   // The depth of the enable's synchronizer is not visible at the ports, so 8 cycles are allowed.
   localparam int unsigned BME_SYNC_CYCLES = 8;
   bit bme_watch_on;
   int unsigned bme_escaped;
 
-  // Log any forwarded request taken at side B once the enable has been clear for longer than
+  // Log any forwarded request taken at side y once the enable has been clear for longer than
   // its synchronizer
-  task watch_bme();
+  task watch_bme(int y);
     int unsigned clear_for;
     bme_escaped = 0;
     clear_for = 0;
     while (bme_watch_on) begin
-      @(posedge env.ctrl[1].vif.clk);
-      clear_for = env.ctrl[1].vif.bus_master_en ? 0 : clear_for + 1;
-      if (clear_for > BME_SYNC_CYCLES && env.ctrl[1].vif.tx_sop
-          && ((env.ctrl[1].vif.tx_p_valid && env.ctrl[1].vif.tx_p_ready)
-              || (env.ctrl[1].vif.tx_np_valid && env.ctrl[1].vif.tx_np_ready))) begin
-        say($sformatf("request taken at side B %0d cycles after its enable fell: %032x",
-                      clear_for, env.ctrl[1].vif.tx_hdr));
+      @(posedge env.ctrl[y].vif.clk);
+      clear_for = env.ctrl[y].vif.bus_master_en ? 0 : clear_for + 1;
+      if (clear_for > BME_SYNC_CYCLES && env.ctrl[y].vif.tx_sop
+          && ((env.ctrl[y].vif.tx_p_valid && env.ctrl[y].vif.tx_p_ready)
+              || (env.ctrl[y].vif.tx_np_valid && env.ctrl[y].vif.tx_np_ready))) begin
+        say($sformatf("request taken at %s %0d cycles after its enable fell: %032x",
+                      env.ctrl[y].name, clear_for, env.ctrl[y].vif.tx_hdr));
         bme_escaped++;
       end
     end
@@ -534,71 +534,136 @@
     env.sb.optional_err[0].delete();
   endtask
 
-  // Requests wait for side B's header credits, or for its transmit ready when by_ready is set
-  task bme_round(bit reads, bit by_ready, int unsigned above, int unsigned delay);
+  // Writes of several beats held toward each side in turn when its enable falls, one write
+  // having left before. Writes sent after the enable returns must leave whole.
+  task test_egress_bme_long();
+    bme_long(1'b0);
+  endtask
+
+  // The same with the writes held by the P ready, the first one presented at the port
+  task test_egress_bme_long_ready();
+    bme_long(1'b1);
+  endtask
+
+  task bme_long(bit by_ready);
+    int unsigned lengths[3] = '{128, 256, 512};
+    int unsigned above;
+    above = by_ready ? 0 : 1;
+    setup();
+
+    // Hold writes of each length toward side B, then toward side A
+    for (int y = 1; y >= 0; y--) begin
+      foreach (lengths[i]) begin
+        bme_round(1'b0, by_ready, above, 50, lengths[i], y);
+        bme_return_round(y, 4 - above);
+      end
+    end
+  endtask
+
+  // Writes toward side y once its enable is set again. Each must leave once, whole and in
+  // order, and the drops of the round before must stay counted once each.
+  task bme_return_round(int y, int unsigned dropped);
+    int unsigned lengths[4] = '{512, 128, 256, 16};
+    int x;
+    int unsigned left_before;
+    int unsigned left;
+    x = 1 - y;
+    say($sformatf("writes of 512, 128, 256 and 16 bytes toward %s with its enable set again",
+                  env.ctrl[y].name));
+    left_before = env.ctrl[y].tx_first[CLS_P];
+    foreach (lengths[k])
+      void'(env.send(x, make_write(BAR2 + off(32'h6000 + 512 * k), lengths[k], BAR_2,
+                                   9200 + 8 * y + k)));
+    env.drain(4000);
+    left = env.ctrl[y].tx_first[CLS_P] - left_before;
+    env.check(left == 4 && env.sb.pending() == 0, $sformatf(
+              "%s sent %0d posted TLPs for the 4 writes, %0d expectations left", env.ctrl[y].name,
+              left, env.sb.pending()));
+
+    // Read the drop count again
+    void'(env.reg_read_expect(y, REG_CNT_PEER_DROP, dropped));
+    settle(y, 2000);
+    env.check(env.last_reg_value(y) == dropped, $sformatf(
+              "CNT_PEER_DROP of %s counts %0d after the enable returned, %0d expected",
+              env.ctrl[y].name, env.last_reg_value(y), dropped));
+    close_round();
+  endtask
+
+  // Requests from side x wait for side y's header credits, or for its transmit ready when
+  // by_ready is set. The writes carry write_bytes each, and the reads always ask for 16 bytes.
+  task bme_round(bit reads, bit by_ready, int unsigned above, int unsigned delay,
+                 int unsigned write_bytes = 16, int y = 1);
     bn_tlp tlp;
     bn_pred pred;
+    int x;
     int kind;
+    int unsigned stride;
     int unsigned left_before;
     int unsigned left;
     bn_class_e cls;
+    x = 1 - y;
     kind = reads ? 2 : 0;
     cls  = reads ? CLS_NP : CLS_P;
-    say($sformatf("%s with side B's %s, %s back %0d cycles after the enable falls",
-                  reads ? string'("reads") : "writes", by_ready ? string'("transmit ready low") :
+    stride = write_bytes > 64 ? write_bytes : 64;
+    say($sformatf("%s with %s's %s, %s back %0d cycles after the enable falls",
+                  reads ? string'("reads") : write_bytes == 16 ? string'("writes") :
+                  $sformatf("%0d-byte writes", write_bytes), env.ctrl[y].name,
+                  by_ready ? string'("transmit ready low") :
                   $sformatf("header credits %0d above consumed", above),
                   by_ready ? string'("ready") : "credits", delay));
-    env.reg_write(1, REG_CNT_PEER_DROP, 0);
+    env.reg_write(y, REG_CNT_PEER_DROP, 0);
     env.drain(4000);
 
     // Send four requests, of which those beyond the credits must never leave
-    if (by_ready) env.ctrl[1].tx_ready_pct[int'(cls)] = 0;
-    else hold_credits(1, kind, above);
-    left_before = env.ctrl[1].tx_first[cls];
+    if (by_ready) env.ctrl[y].tx_ready_pct[int'(cls)] = 0;
+    else hold_credits(y, kind, above);
+    left_before = env.ctrl[y].tx_first[cls];
     for (int k = 0; k < 4; k++) begin
-      tlp = reads ? make_read(0, BAR2 + off(32'h5000 + 64 * k), 16, BAR_2)
-                  : make_write(BAR2 + off(32'h5000 + 64 * k), 16, BAR_2, 8000 + 16 * delay + k);
+      tlp = reads ? make_read(x, BAR2 + off(32'h5000 + 64 * k), 16, BAR_2)
+                  : make_write(BAR2 + off(32'h5000 + stride * k), write_bytes, BAR_2,
+                               8000 + 16 * delay + k);
       if (k < above) begin
-        void'(env.send(0, tlp));
+        void'(env.send(x, tlp));
       end else if (!reads) begin
-        env.send_egress_drop(0, tlp);
+        env.send_egress_drop(x, tlp);
       end else begin
-        pred = env.send_egress_refused(0, tlp);
-        env.check(pred.route == ROUTE_FWD, "read toward side B is forwarded at ingress");
+        pred = env.send_egress_refused(x, tlp);
+        env.check(pred.route == ROUTE_FWD, $sformatf("read toward %s is forwarded at ingress",
+                                                     env.ctrl[y].name));
       end
     end
-    cycles(100, 1);
-    left = env.ctrl[1].tx_first[cls] - left_before;
+    cycles(100, y);
+    left = env.ctrl[y].tx_first[cls] - left_before;
     env.check(left == above, $sformatf("%0d of 4 requests left before the enable fell, %0d expected",
                                        left, above));
 
     // Clear the enable, then return the credits
     bme_watch_on = 1'b1;
     fork
-      watch_bme();
+      watch_bme(y);
     join_none
-    env.model.side[1].cfg.bus_master_en = 1'b0;
-    env.drive_cfg(1);
-    cycles(delay, 1);
-    if (by_ready) env.ctrl[1].tx_ready_pct[int'(cls)] = 100;
-    else return_credits(1, kind);
-    settle(1, 4000);
+    env.model.side[y].cfg.bus_master_en = 1'b0;
+    env.drive_cfg(y);
+    cycles(delay, y);
+    if (by_ready) env.ctrl[y].tx_ready_pct[int'(cls)] = 100;
+    else return_credits(y, kind);
+    settle(y, 4000);
     bme_watch_on = 1'b0;
-    cycles(1, 1);
-    left = env.ctrl[1].tx_first[cls] - left_before;
+    cycles(1, y);
+    left = env.ctrl[y].tx_first[cls] - left_before;
     env.check(bme_escaped == 0 && left == above, $sformatf(
-              "no request left side B once its enable was clear (%0d did, %0d left in all)",
-              bme_escaped, left));
+              "no request left %s once its enable was clear (%0d did, %0d left in all)",
+              env.ctrl[y].name, bme_escaped, left));
     if (!reads) begin
-      void'(env.reg_read_expect(1, REG_CNT_PEER_DROP, 4 - above));
-      settle(1, 2000);
-      env.check(env.last_reg_value(1) == 4 - above, $sformatf(
-                "CNT_PEER_DROP of side B counts %0d of %0d held writes", env.last_reg_value(1),
-                4 - above));
+      void'(env.reg_read_expect(y, REG_CNT_PEER_DROP, 4 - above));
+      settle(y, 2000);
+      env.check(env.last_reg_value(y) == 4 - above, $sformatf(
+                "CNT_PEER_DROP of %s counts %0d of %0d held writes", env.ctrl[y].name,
+                env.last_reg_value(y), 4 - above));
     end
-    env.model.side[1].cfg.bus_master_en = 1'b1;
-    env.drive_cfg(1);
-    cycles(20, 1);
+    env.model.side[y].cfg.bus_master_en = 1'b1;
+    env.drive_cfg(y);
+    cycles(20, y);
     env.drain(4000);
     close_round();
   endtask
