@@ -259,6 +259,10 @@ DV_ARGS_orphan_fast_a := +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.777
 DV_ARGS_orphan_fast_b := +A_PERIOD_NS=2.777 +B_PERIOD_NS=2.198
 $(DV_BUILD)/reduced/Vbn_tb_top: dv/gl/bn_gl_rtl_sizes.sv
 
+# A forwarded write cut between beats by a link down of its egress side, for the shortest
+# down the controller may make, a few cycles more, and 4 cycles
+DV_RUNS_default += down_cut_posted:151:down_cut_posted
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \

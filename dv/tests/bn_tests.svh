@@ -164,6 +164,7 @@ class bn_tests #(
       "stay_quarantine": test_stay_quarantine();
       "down_return_first": test_down_return_first();
       "down_peer_stopped": test_down_peer_stopped();
+      "down_cut_posted": test_down_cut_posted();
       "orphan_read", "orphan_bme", "orphan_peer", "orphan_return": run_orphan(name);
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
@@ -189,5 +190,6 @@ class bn_tests #(
   `include "bn_tests_busy.svh"
   `include "bn_tests_stay.svh"
   `include "bn_tests_orphan.svh"
+  `include "bn_tests_cut.svh"
   `include "bn_random.svh"
 endclass
