@@ -1,5 +1,4 @@
 // Top-level tests: a forwarded write cut by a link down
-// Included in the body of class bn_tests.
 
   localparam int unsigned CUT_PULSE = 4;
   localparam int unsigned CUT_BEAT_BYTES = DATA_W / 8;
