@@ -147,10 +147,11 @@ DV_ARGS_random11 := +A_PERIOD_NS=2.222 +B_PERIOD_NS=2.233 +RANDOM_CYCLES=60000
 DV_ARGS_random12 := +RANDOM_CYCLES=60000
 
 # Short runs of the transmit unit's held-request rules for the mutant rows: the bus master
-# enable, a requester that goes down, and a completion held off the port as the link goes to L1
+# enable, a requester that goes down, a completion held off the port as the link goes to L1,
+# and writes of several beats dropped by the bus master enable
 DV_RUNS_default += egress_bme_short:81:egress_bme_short requester_down_ready:82:requester_down_ready \
   cpl_withdrawn_l1:83:cpl_withdrawn_l1
-DV_RUNS_default += egress_bme_long:89:egress_bme_long
+DV_RUNS_default += egress_bme_long:89:egress_bme_long egress_bme_long_ready:90:egress_bme_long_ready
 
 # Design review cases at the transmit port and on the completion path
 DV_RUNS_default += review_b2b:81:review_tx_back_to_back review_credit:82:review_credit_window \

@@ -34,6 +34,7 @@ module bn_ord_prop_chk
     input logic             p_sop,
     input logic [HDR_W-1:0] p_hdr,
     input logic             p_wait,
+    input logic             p_drop_head,
     input logic             p_moved,
     input logic             np_retire,
     input logic             np_load,
@@ -193,11 +194,25 @@ module bn_ord_prop_chk
   assert property (@(posedge rd_clk) disable iff (!active)
       cpl_leave |-> cpl_known && p_gone >= cpl_head_need);
 
-  // A visible P with credits and a free output moves on whatever NP and Cpl do
+  // A visible P with credits and a free output moves on whatever NP and Cpl do.
+  // A P to be dropped at the head needs neither, and waits only until every
+  // earlier P has been sent or dropped, because a drop counts as sent.
   int unsigned p_wait_cycles;
+  int unsigned p_started;
+  logic p_stalled;
 
   always @(posedge rd_clk) begin
-    if (!active || !p_wait || p_moved) begin
+    if (!active) begin
+      p_started <= 0;
+    end else begin
+      p_started <= p_started + 32'(p_take) + 32'(rd_drop);
+    end
+  end
+
+  assign p_stalled = p_drop_head ? !rd_contain && !p_valid && p_started == p_gone : p_wait;
+
+  always @(posedge rd_clk) begin
+    if (!active || !p_stalled || p_moved) begin
       p_wait_cycles <= 0;
     end else begin
       p_wait_cycles <= p_wait_cycles + 1;
@@ -389,6 +404,7 @@ bind bn_ord bn_ord_prop_chk #(
     .p_wait      (!rd_contain && p_out.ready && (u_rd_p.head_valid_q ?
                   (!u_rd_p.first || (u_rd_p.credit_ok && !u_rd_p.stopping)) :
                   (u_rd_p.published != u_rd_p.fetched_q))),
+    .p_drop_head(u_rd_p.head_valid_q && u_rd_p.head_drop && u_rd_p.first),
     .p_moved(u_rd_p.load || u_rd_p.head_done),
     .np_retire(u_rd_np.retire),
     .np_load(u_rd_np.load),
