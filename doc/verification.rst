@@ -132,6 +132,8 @@ hold_late_header           A write admitted before a reset of the other side, it
 timeout_at_port            Reads whose tags time out while they wait at the transmit port for its ready, then more reads, never two outstanding with one tag (default and small builds)
 egress_bme_held            Writes and reads held in the transmit unit by credits or by its ready when the bus master enable falls, credits returned 50 to 2,000 cycles later
 egress_bme_short           One round of egress_bme_held for writes and one for reads, with one request of four leaving before the enable falls and the credits back 50 cycles after it
+egress_bme_long            Writes of 128, 256 and 512 bytes held toward each side by its posted header credits when its bus master enable falls, one of four leaving before it. The three held writes are dropped whole and counted once each, and writes of 512, 128, 256 and 16 bytes sent once the enable is set again leave whole and in order, both ways
+egress_bme_long_ready      The same with the writes held by the P ready, so that the first one waits on show at the port, and all four dropped and counted
 egress_requester_down      A read and a peer register read held toward B when A's link goes down for 1,000 cycles, neither they nor their answers reach B's link or A (small build)
 requester_down_ready       Two reads of A wait at B's port for its NP ready when A's link goes down, and the ready returns while A is still down, so neither read leaves B
 cpl_held_l1                A completion held at the requester side's port by its ready, while the link goes to L1, for a peer scratchpad read and a forwarded read
@@ -153,6 +155,7 @@ np_order                   An IDO read and an IDO completion of other requesters
 reg_bytes                  Byte enables of scratchpad, CTRL and DB_STATUS writes, reserved bits, unmapped offsets, entries past the segment and requester-ID tables, read-only registers, write-only and unmapped peer registers, and reads without side effects (default, small and large builds)
 drain_gapped               A 512-byte write that one side admitted two cycles before the other side's link goes down, with 30 idle cycles between its beats, for each side. The write arrives after containment has started, so the local containment bound does not cover it. It is dropped whole and counted at the down side, and a_drain_bound checks the bound on what was queued at the start
 drain_gapped_short         The same write with the down side's link back after the local containment bound, while the beats still arrive. At the down side's port it is delivered whole or dropped whole and counted, the port takes one posted first beat for it or none, and later writes and reads are exact (default and narrow builds)
+down_cut_posted            A 512-byte write at x's port, whose P ready is high one cycle in four, cut 1 to 3 cycles after each of its beats but the last by a down of x lasting the local containment bound, 3 cycles more or 4 cycles, both ways (42 rounds). Nothing of it is presented after the return, it is counted once in x's CNT_PEER_DROP, and three writes sent after the return leave whole and in order. Only the 4-cycle downs, shorter than the controller may make, return before the rest of the write has been dropped
 tag_order                  Bridge tags below NUM_TAGS, distinct and ascending after power-up, reused in the order they were freed, and timeouts reported 7 to 8 ticks after their reads left, lowest tag first within a tick (default, small and large builds)
 review_tx_back_to_back     Six one-dword writes queued at side B behind a low posted ready leave in consecutive cycles once it rises
 review_credit_window       Two 128-byte writes whose data credits fit exactly leave in consecutive cycles, as with credits to spare
@@ -1139,6 +1142,16 @@ when it is skipped under containment, and a_cpl_after_p checks its wait at
 that point, because a later completion can be skipped while an earlier one
 still waits in the output stage.
 
+a_p_never_waits allows the oldest posted write of the read half 3 cycles to
+move once it is visible with credits and a free output. A write that the read
+half is to drop (a clear bus master enable) needs neither, and counts as
+waiting only once every earlier posted write has been sent or dropped by the
+transmit unit, because the order rules count a drop as sent. In
+egress_bme_long_ready such a write waits up to 5 cycles behind the beats that
+the transmit unit drops one a cycle. The formal runs that check the posted
+wait hold the bus master enable set, so this case is checked in simulation
+only.
+
 Murphi models
 =============
 
@@ -1597,6 +1610,23 @@ m57   bn_ord_wr.sv 172  A read admitted before a down whose header is     down_o
                         the new count
 m58   bn_ord.sv 386     The down count crosses in binary instead of Gray  orphan/orphan_read
                         code
+===== ================= ================================================= =============================
+
+Row m59 was written for a fault that passed every test: the transmit unit
+leaves its posted drop flag unchanged when it drops a beat, so the rest of a
+multi-beat write whose first beat it dropped is dropped only while the link
+is down. egress_bme_short and egress_bme_held send one-beat writes, and every
+down that the controller may make outlasts the beats of a cut write, so no
+test reached it. egress_bme_long and down_cut_posted were added for it. On
+the faulty copy the rest of the write stays at the head of the posted holding
+buffer, so no later write leaves that side's port and the drop is never
+counted, and both tests fail on those checks at the ports.
+
+===== ================= ================================================= =============================
+Row   Line              Fault                                             Run and test
+===== ================= ================================================= =============================
+m59   bn_tx.sv 485      A dropped beat leaves the posted drop flag        egress_bme_long
+                        unchanged
 ===== ================= ================================================= =============================
 
 Rows m46 to m50 were written for the status that keeps a side busy while a
