@@ -113,7 +113,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (36 after the last completion), 45 and 36 under mixed load, 38 to 40 while the other side's hosts access their own registers | `make test` (power, l1_reads, power_mixed, own_regs_idle, own_regs_idle_ba) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 245 passed, 0 failed, none listed as a known issue, each with the owed-read and forgotten-request monitors | `make test` (test-top) |
+| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 248 passed, 0 failed, none listed as a known issue, each with the owed-read and forgotten-request monitors | `make test` (test-top) |
 | Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read and forgotten-request monitors and with the other side's credits held and its bus master enable cleared around link downs, 526 CPU-seconds of simulation. Earlier seeds (1000 to 1209, 4000 to 4503, 5000 to 5009 and 6000 to 6009, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
@@ -121,9 +121,9 @@ performance rows are measured in the default build (DATA_W 512).
 | Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.6% of lines (1,820 of 1,903), 95.0% of branches (3,578 of 3,766), every cover point of the test plan hit (78 of 93 copies across the builds) | `make coverage` |
 | Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 38 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker, the busy status toward the read side, the read half's discard while the requester is down and of the entries queued when it went down, the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded: the discard by link-down count to 36 steps (no read admitted before a down leaves from the third cycle after it, no later read discarded), and other depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, the whole table (30 drawn rows and 18 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, and two for the link-down count, m57 and m58) | every mutant killed or waived | 46 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
+| Mutants, the whole table (30 drawn rows and 19 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, and one for the posted drop flag of the transmit unit, m59) | every mutant killed or waived | 47 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,586 s on eight cores shared with a layout run, 8,141 CPU-seconds: simulation lane 5,329 (lint and test 2,924, coverage 3, mutants 2,402), proof lane 2,811 (elab 26, formal 2,785). Not run on two cores. By its CPU time it would take over an hour on two cores, see Known issues | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,302 s on eight cores shared with other simulations and proofs, 8,449 CPU-seconds: simulation lane 5,876 (lint and test 3,156, coverage 3, mutants 2,717), proof lane 2,572 (elab 23, formal 2,549). Not run on two cores. By its CPU time it would take over an hour on two cores, see Known issues | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 395,814 cells, 63,722 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +470.4 ps at the slow corner and +862.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,752 macro pins, worst −21.6 ps), and no register pin misses it. 479 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,647 cells, 33,626 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +438.6 ps at the slow corner and +874.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 825 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 477 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -257,10 +257,12 @@ laid out, and the top-level netlist misses hold before placement.
   at its edge is an induction, each with the other held still. The bn_npt proofs send only
   one-beat, well-formed completions, so a completion that changes its tag at a later last beat
   and a malformed one are checked in simulation only. The model of the transmit unit in the
-  proofs bounds neither the depth nor the order of its held reads.
-- CI time: the last `.ci/run` used 8,141 CPU-seconds on eight cores shared with a layout run
-  and other jobs, against 3,233 in the run before the new builds, tests, proofs and mutant rows
-  of the link-down discard on a quieter machine. By either figure and the work added it needs
+  proofs bounds neither the depth nor the order of its held reads. The runs that check the
+  posted wait hold the bus master enable set, so the wait of a write that the read half drops
+  for a clear enable is checked in simulation only (a_p_never_waits).
+- CI time: the last `.ci/run` used 8,449 CPU-seconds on eight cores shared with other
+  simulations and proofs, against 3,233 in the run before the new builds, tests, proofs and
+  mutant rows of the link-down discard on a quieter machine. By either figure and the work added it needs
   more than its 30-minute aim on two cores of its own. CI has not been run on two cores, and the
   share of the rise that comes from the shared machine rather than the added work was not
   measured.
