@@ -69,7 +69,9 @@ module bn_ord_prop_chk
   int unsigned cpl_need[$];
   int unsigned last_p_of[bit [15:0]];
   int unsigned p_written;
+  int unsigned p_started;
   int unsigned p_gone;
+  logic p_take;
   logic real_p;
   logic real_np;
 
@@ -119,16 +121,17 @@ module bn_ord_prop_chk
     end
   end
 
-  // Count posted writes sent or dropped, in order
+  // Count posted writes handed on or dropped, and those sent or dropped, in order
   always @(posedge rd_clk) begin
     if (!active) begin
+      p_started <= 0;
       p_gone <= 0;
     end else begin
+      p_started <= p_started + 32'(p_take) + 32'(rd_drop);
       p_gone <= p_gone + 32'(p_sent) + 32'(rd_drop);
     end
   end
 
-  logic p_take;
   logic [HDR_W-1:0] p_head;
   logic [HDR_W-1:0] np_head;
   logic [HDR_W-1:0] cpl_head;
@@ -198,16 +201,7 @@ module bn_ord_prop_chk
   // A P to be dropped at the head needs neither, and waits only until every
   // earlier P has been sent or dropped, because a drop counts as sent.
   int unsigned p_wait_cycles;
-  int unsigned p_started;
   logic p_stalled;
-
-  always @(posedge rd_clk) begin
-    if (!active) begin
-      p_started <= 0;
-    end else begin
-      p_started <= p_started + 32'(p_take) + 32'(rd_drop);
-    end
-  end
 
   assign p_stalled = p_drop_head ? !rd_contain && !p_valid && p_started == p_gone : p_wait;
 
