@@ -941,8 +941,8 @@ steps after about 360 CPU-seconds, the last step alone taking 200. On the
 shared machine the CI runs legal_one, legal_contain, legal_hold and
 legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
 legal_stopped, which run outside CI, in 231 and 104. The 38 runs of ``make
-formal`` took 2,549 CPU-seconds in the last CI run, eight at a time on a
-machine shared with other simulations and proofs.
+formal`` took 2,368 CPU-seconds in the last CI run, eight at a time on a
+machine with nothing else running.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
@@ -1520,7 +1520,7 @@ dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs pas
                                                           64 of simulation to the first failure for m55
 dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123 CPU-seconds as printed
                     present RTL
-dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 32 in the last CI run
+dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 28 in the last CI run
                                                           with the unmutated builds in ccache
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
@@ -1729,20 +1729,19 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight cores shared with other simulations and
-proofs, passed in 1,302 s and 8,449 CPU-seconds. By that figure it needs over
-an hour on two cores of its own. It has not been run on two cores, and the share of the CPU
-time that the shared machine added was not measured.
+tree with an empty HOME on eight cores with nothing else running, passed in
+1,035 s and 7,264 CPU-seconds. By that figure it needs about an hour on two
+cores of its own. It has not been run on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  824      3,156   369, 78 and 248 passed, 0 failed
+lint, test  646      2,658   369, 78 and 248 passed, 0 failed
 coverage    3        3       Lines 1,820 of 1,903, branches 3,578 of 3,766, every cover point hit
-mutants     475      2,717   47 killed, 0 survived, 2 waived
-elab        28       23      Passed
-formal      543      2,549   38 passed, 0 failed
-whole run   1,302    8,449   Passed
+mutants     386      2,213   47 killed, 0 survived, 2 waived
+elab        21       22      Passed
+formal      466      2,368   38 passed, 0 failed
+whole run   1,035    7,264   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the seven top-level builds, the formal step and the
