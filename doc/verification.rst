@@ -1622,7 +1622,9 @@ down that the controller may make outlasts the beats of a cut write, so no
 test reached it. egress_bme_long and down_cut_posted were added for it. On
 the faulty copy the rest of the write stays at the head of the posted holding
 buffer, so no later write leaves that side's port and the drop is never
-counted, and both tests fail on those checks at the ports.
+counted, and both tests fail on those checks at the ports. With
+down_cut_posted named in place of its run, the row is killed in the round of
+a 4-cycle down of side A after beat 1 (141 CPU-seconds as printed).
 
 ===== ================= ================================================= =============================
 Row   Line              Fault                                             Run and test
