@@ -32,8 +32,8 @@
       if (!open_tlp && !env.ctrl[x].vif.tx_sop) begin
         cut_continued++;
         if (cut_first_cycle == 0) cut_first_cycle = env.ctrl[x].cycle;
-        say($sformatf("side %s presents a posted beat outside a TLP after the return, dw_count %0d eop %0b",
-                      x == 0 ? "A" : "B", env.ctrl[x].vif.tx_dw_count, env.ctrl[x].vif.tx_eop));
+        say($sformatf("%s presents a posted beat outside a TLP after the return, dw_count %0d eop %0b",
+                      env.ctrl[x].name, env.ctrl[x].vif.tx_dw_count, env.ctrl[x].vif.tx_eop));
       end
       if (env.ctrl[x].vif.tx_sop && env.ctrl[x].vif.tx_hdr == cut_hdr) begin
         cut_restarted++;
@@ -59,8 +59,8 @@
     logic [HDR_W-1:0] cut_hdr;
     string name;
     y = 1 - x;
-    name = x == 0 ? "A" : "B";
-    say($sformatf("round %0d: side %s's link down for %0d cycles, %0d cycles after beat %0d of a write",
+    name = env.ctrl[x].name;
+    say($sformatf("round %0d: %s's link down for %0d cycles, %0d cycles after beat %0d of a write",
                   round, name, down, phase, beats));
 
     // Pulse x's posted ready so that the write sits between beats
@@ -81,7 +81,7 @@
     end while (!(env.ctrl[x].tx_in_tlp && env.ctrl[x].tx_cls == CLS_P
                  && env.ctrl[x].tx_cur.payload.size() >= beats * CUT_BEAT_BYTES) && waited < 2000);
     env.check(env.ctrl[x].tx_in_tlp && env.ctrl[x].tx_cur.payload.size() == beats * CUT_BEAT_BYTES,
-              $sformatf("side %s took exactly %0d beats of the write before the down (%0d bytes)",
+              $sformatf("%s took exactly %0d beats of the write before the down (%0d bytes)",
                         name, beats, env.ctrl[x].tx_in_tlp ? env.ctrl[x].tx_cur.payload.size() : 0));
     cut_hdr = env.ctrl[x].tx_first_hdr[CLS_P];
     cut_watch_on = 1'b1;
@@ -103,9 +103,9 @@
     env.ctrl[x].set_ready_pulse(0, 0);
     cycles(2, x);
     env.check(env.ctrl[x].tx_cut == cut_before + 1, $sformatf(
-              "side %s's controller discarded the partial write at the down (%0d cut)", name,
+              "%s's controller discarded the partial write at the down (%0d cut)", name,
               env.ctrl[x].tx_cut - cut_before));
-    env.check(cut_down_cycles == down, $sformatf("side %s's link showed down for %0d cycles (%0d)",
+    env.check(cut_down_cycles == down, $sformatf("%s's link showed down for %0d cycles (%0d)",
                                                  name, down, cut_down_cycles));
 
     // Send three writes once y has seen the return, with the port watched all along
@@ -118,13 +118,13 @@
     env.drain(4000);
     cut_watch_on = 1'b0;
     env.check(cut_continued == 0 && cut_restarted == 0, $sformatf(
-              "side %s presented nothing of the cut write after the return (%0d continuation and %0d first beats, first at cycle %0d)",
+              "%s presented nothing of the cut write after the return (%0d continuation and %0d first beats, first at cycle %0d)",
               name, cut_continued, cut_restarted, cut_first_cycle));
     env.check(env.ctrl[x].tx_first[CLS_P] - first_before == 3, $sformatf(
-              "side %s took the three writes sent after the return (%0d posted first beats by cycle %0d)",
+              "%s took the three writes sent after the return (%0d posted first beats by cycle %0d)",
               name, env.ctrl[x].tx_first[CLS_P] - first_before, env.ctrl[x].cycle));
     env.check(env.sb.pending() == 0, $sformatf(
-              "round %0d: the writes after the return arrived whole and in order by cycle %0d of side %s",
+              "round %0d: the writes after the return arrived whole and in order by cycle %0d of %s",
               round, env.ctrl[x].cycle, name));
 
     // The cut write was dropped at x's egress
