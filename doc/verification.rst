@@ -941,7 +941,7 @@ steps after about 360 CPU-seconds, the last step alone taking 200. On the
 shared machine the CI runs legal_one, legal_contain, legal_hold and
 legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
 legal_stopped, which run outside CI, in 231 and 104. The 38 runs of ``make
-formal`` took 2,368 CPU-seconds in the last CI run, eight at a time on a
+formal`` took 2,324 CPU-seconds in the last CI run, eight at a time on a
 machine with nothing else running.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
@@ -1520,7 +1520,7 @@ dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs pas
                                                           64 of simulation to the first failure for m55
 dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123 CPU-seconds as printed
                     present RTL
-dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 28 in the last CI run
+dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 23 in the last CI run
                                                           with the unmutated builds in ccache
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
@@ -1732,18 +1732,18 @@ their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
 tree with an empty HOME on eight cores with nothing else running, passed in
-1,035 s and 7,264 CPU-seconds. By that figure it needs about an hour on two
+1,021 s and 7,036 CPU-seconds. By that figure it needs about an hour on two
 cores of its own. It has not been run on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  646      2,658   369, 78 and 248 passed, 0 failed
-coverage    3        3       Lines 1,820 of 1,903, branches 3,578 of 3,766, every cover point hit
-mutants     386      2,213   47 killed, 0 survived, 2 waived
-elab        21       22      Passed
-formal      466      2,368   38 passed, 0 failed
-whole run   1,035    7,264   Passed
+lint, test  662      2,635   369, 78 and 248 passed, 0 failed
+coverage    2        3       Lines 1,820 of 1,903, branches 3,578 of 3,766, every cover point hit
+mutants     357      2,055   47 killed, 0 survived, 2 waived
+elab        17       18      Passed
+formal      465      2,324   38 passed, 0 failed
+whole run   1,021    7,036   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the seven top-level builds, the formal step and the
