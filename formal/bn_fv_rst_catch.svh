@@ -6,18 +6,18 @@ logic rd_rst_in_wr;
 logic wr_rst_held;
 logic rd_rst_held;
 
-bn_rst_catch u_catch_rd_rst (
-    .clk          (wr_clk),
-    .rst          (wr_rst),
-    .peer_rst     (rd_rst),
-    .peer_rst_seen(rd_rst_in_wr),
-    .peer_rst_held(rd_rst_held)
+bn_catch u_catch_rd_rst (
+    .clk      (wr_clk),
+    .rst      (wr_rst),
+    .peer_in  (rd_rst),
+    .peer_seen(rd_rst_in_wr),
+    .peer_held(rd_rst_held)
 );
 
-bn_rst_catch u_catch_wr_rst (
-    .clk          (rd_clk),
-    .rst          (rd_rst),
-    .peer_rst     (wr_rst),
-    .peer_rst_seen(wr_rst_in_rd),
-    .peer_rst_held(wr_rst_held)
+bn_catch u_catch_wr_rst (
+    .clk      (rd_clk),
+    .rst      (rd_rst),
+    .peer_in  (wr_rst),
+    .peer_seen(wr_rst_in_rd),
+    .peer_held(wr_rst_held)
 );

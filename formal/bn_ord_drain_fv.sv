@@ -114,20 +114,20 @@ module bn_ord_drain_fv
   logic wr_rst_held;
   logic rd_rst_held;
 
-  bn_rst_catch u_catch_rd_rst (
-      .clk          (clk),
-      .rst          (rst),
-      .peer_rst     (rst),
-      .peer_rst_seen(rd_rst_in_wr),
-      .peer_rst_held(rd_rst_held)
+  bn_catch u_catch_rd_rst (
+      .clk      (clk),
+      .rst      (rst),
+      .peer_in  (rst),
+      .peer_seen(rd_rst_in_wr),
+      .peer_held(rd_rst_held)
   );
 
-  bn_rst_catch u_catch_wr_rst (
-      .clk          (clk),
-      .rst          (rst),
-      .peer_rst     (rst),
-      .peer_rst_seen(wr_rst_in_rd),
-      .peer_rst_held(wr_rst_held)
+  bn_catch u_catch_wr_rst (
+      .clk      (clk),
+      .rst      (rst),
+      .peer_in  (rst),
+      .peer_seen(wr_rst_in_rd),
+      .peer_held(wr_rst_held)
   );
 
   // Interfaces
@@ -381,8 +381,7 @@ module bn_ord_drain_fv
       n_adm_q <= n_adm_q + GW'(ing.np_admit);
       n_hdr_q <= n_hdr_q + GW'(send_np_hdr);
       n_ret_q <= n_ret_q + GW'(dut.u_wr.np_return);
-      beats_owed_q <= beats_owed_q + (ing.p_admit ? GW'(admit_beats) : '0) -
-          GW'(ing.beat_valid);
+      beats_owed_q <= beats_owed_q + (ing.p_admit ? GW'(admit_beats) : '0) - GW'(ing.beat_valid);
       if (ing.p_admit) p_beats_q[p_adm_q[PH_IDX_W-1:0]] <= admit_beats;
     end
   end
@@ -423,7 +422,7 @@ module bn_ord_drain_fv
       cpl_len_q <= any_len;
     end else if (cpl_take) begin
       cpl_first_q <= 1'b0;
-      cpl_left_q <= cpl_left_q - 1'b1;
+      cpl_left_q  <= cpl_left_q - 1'b1;
     end
   end
 

@@ -12,9 +12,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/bn_top.sv" -match "*_en'*"
 // The end-of-TLP marker on payload writes is kept for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/bn_ingress_if.sv" -match "*beat_eop*"
 
-// bn_rst_catch sets a reset synchronizer chain from the other domain's internal reset, so
-// that reset is used asynchronously there and synchronously in its own domain
+// bn_catch sets a reset synchronizer chain from a register of the other domain, so
+// the register is used asynchronously there and synchronously in its own domain
 lint_off -rule SYNCASYNCNET -file "*/bn_rst_sync.sv"
+
+// Only the reset catches use the chain output, which the link-down catches leave open
+lint_off -rule PINCONNECTEMPTY -file "*/bn_top.sv" -match "*peer_held*"
 
 // The platform models of the macro lint keep the platform's cell names
 lint_off -rule DECLFILENAME -file "*dv/gl/*"

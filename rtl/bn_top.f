@@ -9,7 +9,7 @@ rtl/bn_npt_alloc_if.sv
 rtl/bn_cfg_if.sv
 rtl/bn_sync.sv
 rtl/bn_rst_sync.sv
-rtl/bn_rst_catch.sv
+rtl/bn_catch.sv
 rtl/bn_clk_gate.sv
 rtl/bn_rf_2c.sv
 rtl/bn_ram_1p.sv

@@ -424,44 +424,57 @@ module bn_top
     end
   end
 
-  bn_sync #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b01)
-  ) u_sync_to_a (
+  bn_sync u_sync_to_a (
       .clk (a_clk),
       .rst (a_rst),
-      .din ({ab_npt_quarantine, b_link_down_q}),
-      .dout({ab_quarantine_sync, b_link_down_in_a})
+      .din (ab_npt_quarantine),
+      .dout(ab_quarantine_sync)
   );
 
-  bn_sync #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b01)
-  ) u_sync_to_b (
+  bn_sync u_sync_to_b (
       .clk (b_clk),
       .rst (b_rst),
-      .din ({ba_npt_quarantine, a_link_down_q}),
-      .dout({ba_quarantine_sync, a_link_down_in_b})
+      .din (ba_npt_quarantine),
+      .dout(ba_quarantine_sync)
+  );
+
+  // Catch each side's link down in the other clock
+  // A down that starts and ends while the other clock is stopped still shows there when that
+  // clock returns, so its units orphan, purge and discard as for any down.
+  bn_catch u_catch_down_to_a (
+      .clk      (a_clk),
+      .rst      (a_rst),
+      .peer_in  (b_link_down_q),
+      .peer_seen(b_link_down_in_a),
+      .peer_held()
+  );
+
+  bn_catch u_catch_down_to_b (
+      .clk      (b_clk),
+      .rst      (b_rst),
+      .peer_in  (a_link_down_q),
+      .peer_seen(a_link_down_in_b),
+      .peer_held()
   );
 
   // Catch each side's reset in the other clock. A reset that starts and ends while
   // the other clock is stopped still shows there when it returns, so reads of the
   // reset side's hosts are orphaned. The chain itself goes back to the reset side's
   // crossing halves, which wait for it to clear before they trust the other halves.
-  bn_rst_catch u_catch_rst_to_a (
-      .clk          (a_clk),
-      .rst          (a_rst),
-      .peer_rst     (b_rst),
-      .peer_rst_seen(b_rst_in_a),
-      .peer_rst_held(b_rst_held_in_a)
+  bn_catch u_catch_rst_to_a (
+      .clk      (a_clk),
+      .rst      (a_rst),
+      .peer_in  (b_rst),
+      .peer_seen(b_rst_in_a),
+      .peer_held(b_rst_held_in_a)
   );
 
-  bn_rst_catch u_catch_rst_to_b (
-      .clk          (b_clk),
-      .rst          (b_rst),
-      .peer_rst     (a_rst),
-      .peer_rst_seen(a_rst_in_b),
-      .peer_rst_held(a_rst_held_in_b)
+  bn_catch u_catch_rst_to_b (
+      .clk      (b_clk),
+      .rst      (b_rst),
+      .peer_in  (a_rst),
+      .peer_seen(a_rst_in_b),
+      .peer_held(a_rst_held_in_b)
   );
 
   // Treat a side as down while its link is down or its logic is in reset. The reset and the

@@ -75,7 +75,7 @@ proc bn_crossing_cells {patterns} {
 
 # List the receivers on side A
 set crossing_a [bn_crossing_cells {
-  u_sync_to_a.* u_sync_cfg_to_a.* u_catch_rst_to_a.* u_owed_a.u_sync.*
+  u_sync_to_a.* u_sync_cfg_to_a.* u_catch_*_to_a.* u_owed_a.u_sync.*
   u_ord_ab.u_*_rel_sync.* u_ord_ab.u_sent_sync.* u_ord_ab.u_hold_wr.u_sync_peer.*
   u_ord_ba.u_*_pub_sync.* u_ord_ba.u_busy_sync.* u_ord_ba.u_hold_rd.u_sync_peer.*
   u_ord_ba.*_array.rdata*
@@ -83,7 +83,7 @@ set crossing_a [bn_crossing_cells {
 
 # List the receivers on side B
 set crossing_b [bn_crossing_cells {
-  u_sync_to_b.* u_sync_cfg_to_b.* u_catch_rst_to_b.* u_owed_b.u_sync.*
+  u_sync_to_b.* u_sync_cfg_to_b.* u_catch_*_to_b.* u_owed_b.u_sync.*
   u_ord_ba.u_*_rel_sync.* u_ord_ba.u_sent_sync.* u_ord_ba.u_hold_wr.u_sync_peer.*
   u_ord_ab.u_*_pub_sync.* u_ord_ab.u_busy_sync.* u_ord_ab.u_hold_rd.u_sync_peer.*
   u_ord_ab.*_array.rdata*
@@ -91,7 +91,7 @@ set crossing_b [bn_crossing_cells {
 
 # Hold the crossings to 1,750 ps
 # Every path between the clocks ends at the first stage of a bn_sync, at the set chain of a
-# bn_rst_catch or at the read register of a flop array. The chain reaches its own bn_sync
+# bn_catch or at the read register of a flop array. The chain reaches its own bn_sync
 # through its set pins, so that bn_sync's first stage is a receiver too.
 # 1,750 ps of data path delay leaves 448 ps of the 2,198 ps source period for jitter, the
 # clock latencies left out at both ends and the receiver's setup. A Gray count then changes
