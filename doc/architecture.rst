@@ -199,8 +199,9 @@ wrappers:
      - Level synchronizer for status bits and Gray-coded counts
    * - bn_rst_sync
      - Reset synchronizer, asynchronous assertion and synchronous release
-   * - bn_rst_catch
-     - The other domain's reset, caught in a set chain and synchronized
+   * - bn_catch
+     - A reset or link-down level of the other domain, caught in a set chain
+       and synchronized
 
 Under synthesis (the SYNTHESIS define) the posted and completion data arrays
 of bn_ord are built from the ASAP7 register file fakeregfile_64x64, which
@@ -297,13 +298,21 @@ discards every entry at the head whose count differs from the one it has
 received, and withdraws its tag request or its output register on the same
 test. The decision thus travels with the entry and depends neither on when
 the down level reaches ``b_clk`` nor on whether ``b_clk`` ran during the down.
-The count wraps after four downs, so an entry could be served only if
-``b_clk`` stayed stopped while A's link went down four times. A reset of A
+The count wraps after four downs, and such entries are then discarded on the
+level below, which also reaches ``b_clk`` when ``b_clk`` was stopped through
+the downs. A reset of A
 does not step the count, so the read half also discards while A's down state
 (link down or reset) is high in ``b_clk``, and the entries queued when it
 rose, until the held-reset handshake clears the queue. Reads that have
 left the read half are discarded by u_tx_b, and their tags orphaned by
 u_npt_ab, on the level of A's down state in ``b_clk``.
+
+A's registered link-down flag reaches ``b_clk`` through a bn_catch, as A's
+reset does (below). A down that starts and ends while ``b_clk`` is stopped
+therefore still raises A's down state in ``b_clk`` for at least three cycles
+once ``b_clk`` returns, and every unit of B acts on it as on any other down.
+A sampled level would miss such a down, and the reads of A's hosts that had
+left B's port would not be orphaned.
 
 Each side's reset is released through bn_rst_sync and used synchronously. A
 reset of one side is seen by the other side as a link down of that side, and
@@ -311,7 +320,7 @@ the halves of the crossings in the other domain enter a held reset at a TLP
 boundary. A held half is released only after it has seen the other half pass
 through its reset states (bn_ord_hold), so a domain whose clock has not run
 keeps the other domain's halves held. The other domain's internal reset is
-caught by bn_rst_catch in bn_top, one per direction, which sets a chain of
+caught by a bn_catch in bn_top, one per direction, which sets a chain of
 three flops at once and samples it through a bn_sync. Every unit of a side,
 the crossing halves included, sees that one synchronized signal. A reset that
 starts and ends while the local clock is stopped is then still seen, for at
@@ -336,6 +345,6 @@ nothing stale to act on. Both halves then leave reset without the wait, which
 keeps the start-up handshake within its bound.
 
 For timing, the two clocks have no paths between them except into bn_sync,
-the set chains of bn_rst_catch and the read registers of dual-clock arrays
+the set chains of bn_catch and the read registers of dual-clock arrays
 built from flops. Each such path is held to a maximum delay below the
 shortest source period and carries no hold check.

@@ -340,7 +340,7 @@ Queues, tags, power and reset
      - Stale state
      - Each side's reset is caught once in the other clock, in a chain of
        three flops that the reset sets at once and a two-stage synchronizer
-       (bn_rst_catch in bn_top). A half whose clock returns still acts for
+       (bn_catch in bn_top). A half whose clock returns still acts for
        two edges on what it sampled before the stop, so after its own reset
        the other half ignores the returning half's hold state until the
        returning side's catch chain of that reset has cleared, and one
@@ -352,17 +352,22 @@ Queues, tags, power and reset
      - make formal: bn_ord_hold stopped_clock (proof), recover_wr and
        recover_rd. make test-top: stopped_handshake
    * - P-5
-     - Side A's clock stops, and side B is reset from start to end while
-       it is stopped. If A sees B's reset only through a synchronizer
-       sample, which a stopped clock never takes, B's reads outstanding on
-       A's link are not orphaned, and after A's clock returns their
-       completions reach B under tags from before its reset.
+     - Side A's clock stops, and side B is reset, or B's link goes down and
+       returns, from start to end while it is stopped. If A sees B's reset
+       or link state only through a synchronizer sample, which a stopped
+       clock never takes, B's reads outstanding on A's link are not
+       orphaned, and after A's clock returns their completions, or the UR
+       completions that A's own flush owes them, reach B under tags that
+       B's hosts may have used again. A never raises the link event, and
+       after four downs a read queued toward A from before them leaves.
      - Stale state
-     - Each side's reset reaches the other side through bn_rst_catch,
-       whose set chain holds a reset that began and ended while the clock
-       was stopped until the clock returns. Every unit of the other side
-       sees it through one synchronous signal, so the reads are orphaned.
-     - make test-top: stopped_reset
+     - Each side's reset and registered link-down flag reach the other side
+       through a bn_catch, whose set chain holds a level that rose and fell
+       while the clock was stopped until the clock returns. Every unit of
+       the other side sees it through one synchronous signal, so the reads
+       are orphaned, owed completions discarded, queued reads discarded
+       and the link event raised.
+     - make test-top: stopped_reset, STOPDOWN_TESTS
    * - P-6
      - A refusal queue of NP_DEPTH entries has room only if the other side
        sees the link down before the slots freed by refusals reach it,

@@ -1406,7 +1406,12 @@ which is CBUF_BYTES / 64 at the default width.
 While x is down, y treats x as unavailable (Classification, row 3), and
 internal operations already queued toward x are still delivered to x's
 register file. The other side's STATUS.PEER_DOWN is set and raises the link
-event.
+event. Side y acts on every down of x, also one that starts and ends while
+``y_clk`` is stopped, once ``y_clk`` runs again, and raises the link event for
+it. X's down state crosses like a reset of x (Reset of one side). It rises in
+y's domain at the second edge of ``y_clk`` after x has registered its link as
+down, or after ``y_clk`` returns, and falls at the fifth edge after x has
+registered its link as up again.
 
 If y's bus master enable is clear, forwarded writes toward y are dropped at
 y's egress and counted in y's CNT_PEER_DROP, and forwarded reads toward y
@@ -1429,10 +1434,7 @@ normal timeout and quarantine.
 
 A down shorter than Requirements on the controller allows still causes the
 flush. Containment then ends when the link returns to L0, and whatever is
-still queued toward x is delivered. A down of fewer than 4 cycles can also
-be missed in y's domain. Y then does not treat x as down, so reads of x's
-hosts outstanding on y's link are not orphaned and their completions still
-reach x.
+still queued toward x is delivered.
 
 Reset of one side
 =================
@@ -1480,7 +1482,7 @@ runs and x's halves have completed the handshake.
 
 A reset of x is seen in y's domain even if it begins and ends while ``y_clk``
 is stopped. X's internal reset sets a three-flop chain in y's domain at once,
-and y samples that chain through a two-stage synchronizer (bn_rst_catch).
+and y samples that chain through a two-stage synchronizer (bn_catch).
 Every unit in y's domain sees the same synchronous signal, which rises at the
 second edge of ``y_clk`` after x's reset asserts, or after ``y_clk`` returns,
 and falls at the fifth edge after x's internal reset is released. It is high

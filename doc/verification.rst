@@ -964,7 +964,7 @@ the 52 steps of two_clock is checked.
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
 are skipped. The harness catches each reset in the other clock with
-bn_rst_catch, as bn_top does, and hands each half the other clock's catch
+bn_catch, as bn_top does, and hands each half the other clock's catch
 chain of its own reset. A half may run only if the other half has passed
 CLEAR out of reset since that half's last reset and since this half last ran,
 as sampled through the state synchronizer. With two clocks, a half that runs
@@ -1558,7 +1558,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 895     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 908     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1642,9 +1642,9 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 864     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 877     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 894     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m48   bn_top.sv 907     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
 m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes

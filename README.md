@@ -227,14 +227,6 @@ laid out, and the top-level netlist misses hold before placement.
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
-- A clock stopped through a whole down of the other side: if `y_clk` stops before x's link
-  goes down and runs again only after it has returned, y's units never see the down level. The
-  queue toward y still discards x's earlier reads by their link-down count, but reads that had
-  already left it are not withdrawn in y's transmit unit, x's tags in use at y are not orphaned
-  and completions stored for x are not purged, so their completions can reach x after its
-  return. A reset of x is caught across a stopped clock (bn_rst_catch), a link down is not. The
-  two-bit count itself wraps, so a read could also leave if `y_clk` stayed stopped through four
-  downs of x. Found by reading the RTL, not shown in a test.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
