@@ -195,7 +195,7 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | bn_top | 281,155 | 73,346 | 56 | 63,722 |
 
 The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
-catches, reset synchronizers and link-down registers, and flops that lost their names in
+catches of resets and link downs, reset synchronizers and link-down registers, and flops that lost their names in
 synthesis.
 
 ## Known issues
