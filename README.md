@@ -194,9 +194,9 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
 | bn_top | 281,155 | 73,346 | 56 | 63,722 |
 
-The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
-catches of resets and link downs, reset synchronizers and link-down registers, and flops that lost their names in
-synthesis.
+The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
+catches of resets and link downs, reset synchronizers and link-down registers, and flops that
+lost their names in synthesis.
 
 ## Known issues
 
