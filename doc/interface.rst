@@ -1260,7 +1260,10 @@ completion is discarded and the tag is then quarantined, so x never receives
 a completion for a read it has forgotten. Non-posted requests from x that
 have not left y's port when x's down state has crossed, including those still
 in x's receive and translation stages at the down, are discarded without a
-completion when they reach the head of their queue.
+completion when they reach the head of their queue. If ``y_clk`` was stopped
+through x's down, this includes the requests that x took after its link
+returned and before ``y_clk`` ran again, which then end at their requester's
+completion timeout.
 Reads and internal register reads of x that have already left the queue and
 wait in y's transmit unit are discarded there, so neither they nor their
 answers reach y's link or x. The tag of a discarded read is quarantined as
