@@ -227,6 +227,11 @@ laid out, and the top-level netlist misses hold before placement.
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
+- Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a down
+  of x, y discards on its return every request of x still queued toward y, also those that x
+  took after its link came back, as Link-down containment states. They end at their
+  requester's completion timeout. Telling them apart needs the link-down count of their
+  admission, which wraps after four downs.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
