@@ -229,7 +229,7 @@ laid out, and the top-level netlist misses hold before placement.
   still be answered toward x if x's link returns within that latency.
 - Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a down
   of x, y discards on its return every request of x still queued toward y, also those that x
-  took after its link came back, as Link-down containment states. They end at their
+  took after its link came back, as Orphaned reads states. They end at their
   requester's completion timeout. Telling them apart needs the link-down count of their
   admission, which wraps after four downs.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
