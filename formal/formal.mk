@@ -15,6 +15,7 @@ FORMAL_RUNS := bn_ord:two_clock bn_ord:cover bn_ord:one_clock bn_ord:stopped_clo
                bn_ord_hold:cover bn_ord_hold:cover_two bn_ord_hold:recover_wr bn_ord_hold:recover_rd \
                bn_ord_hold:single bn_ord_hold:one_clock \
                bn_ord_hold:single_two bn_ord_hold:two_clock bn_ord_hold:stopped_clock \
+               bn_catch:register bn_catch:reset bn_catch:cover bn_catch:cover_register bn_catch:short \
                bn_npt:cover bn_npt:tags bn_npt:age bn_npt:contain \
                bn_ord_drain:queues bn_ord_drain:long \
                bn_npt_drain:refuse bn_npt_drain:cover
