@@ -833,6 +833,11 @@ bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio a
 bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties
 bn_ord_hold  duration       prove  abc pdr          none     Outside CI, not run to the end: the properties of two_clock, the bound among them, with no depth limit
+bn_catch     register       prove  abc pdr          none     Either clock free to stop, the level from a register of the other clock: the seen level is high at the second edge after every rise and for at least three cycles once it rises, high at the second to fourth edges after a fall and low from the fifth while the level stays low, falling only once the chain has cleared, and the chain is set in the step of a rise and clears at the third edge after a fall
+bn_catch     reset          prove  abc pdr          none     The properties of register with the level free to change in any solver step, as a reset that asserts at once
+bn_catch     cover          cover  smtbmc yices     30       Level free in any step: a pulse between two edges seen for exactly three cycles, a rise and a fall of the level in the step of an edge, and a fall of the seen level while the level is high again
+bn_catch     cover_register cover  smtbmc yices     30       The covers of cover with the level from a register
+bn_catch     short          bmc    abc bmc3         40       Expected to fail: the properties of reset on a chain of two stages (fails at step 4)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues, tags leaving use in any cycle: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_ord_drain bound_cpl      bmc    abc bmc3         67       Outside CI, not run to the end: from every state that meets the invariants at the cycle the link goes down, the completion lane is empty within its share of the local bound
@@ -1008,6 +1013,30 @@ two_clock harness). It was stopped at its limit of 5,400 CPU-seconds (5,716 s
 of wall clock beside other work). PDR proved the six safety properties of the
 run within frame 39, and the bound itself was still open at frame 41, so it
 has no result.
+
+The bn_catch harness checks the level catch of bn_top alone, with both
+clocks free to stop for any number of steps. This side's reset covers its
+first three edges, as bn_rst_sync releases it, and the chain and the
+synchronizer start at any value, so the properties hold from power-up. An
+edge in the step in which the level rises or falls comes before the change,
+because the multiclock model samples every flop's input in the step before
+its edge and keeps the chain set through an edge in the step of the release.
+In silicon a change that close to an edge can fall on either side of it.
+
+With that rule the RTL meets the figures of the specification (Reset of one
+side). The seen level rises at the second edge after the level rises, falls
+at the fifth edge after it falls and is high for at least three cycles, and
+a pulse between two edges is seen for exactly three cycles. The seen level
+falls at an edge only if the level was low from the step before the fourth
+edge back through the step before the previous edge. A level that rises
+again in the step of the fourth edge after its fall therefore still lets the
+seen level fall at the fifth, as the cover run shows, and the seen level is
+then low for one cycle. Both proofs close with PDR in under a second of CPU
+time. A copy of the harness with any one of these edge counts made one edge
+tighter fails the reset run, and so does a copy that counts an edge in the
+step of a change as coming after it. A copy of bn_catch whose synchronizer
+samples the level instead of the chain fails the reset run at step 9, and
+its rise check alone at step 11, on a pulse that no edge samples.
 
 Link-down drain bounds
 ----------------------
