@@ -21,45 +21,49 @@ module bn_ord
     parameter int unsigned QUIET_CYCLES = 2 * (MAX_PAYLOAD_BYTES * 8 / DATA_W) + 16
 ) (
     // Write half, ingress side clock
-    input  logic             wr_clk,
-    input  logic             wr_rst,
-    input  logic             wr_peer_rst,
-    input  logic             wr_rd_rst_held,
-    input  logic             wr_clk_ing,
-    input  logic             wr_clk_egr,
-    input  logic             wr_link_down,
-           bn_cfg_if.user    wr_regs_cfg,
-           bn_ingress_if.ord ing,
-           bn_hdr_if.dst     hdr_in,
-           bn_beat_if.dst    cpl_npt,
-           bn_beat_if.dst    cpl_regs,
-    output logic             wr_ing_req,
-    output logic             wr_egr_req,
-    output logic             wr_np_claimed,
+    input  logic                              wr_clk,
+    input  logic                              wr_rst,
+    input  logic                              wr_peer_rst,
+    input  logic                              wr_rd_rst_held,
+    input  logic                              wr_clk_ing,
+    input  logic                              wr_clk_egr,
+    input  logic                              wr_link_down,
+    input  logic             [DOWN_GEN_W-1:0] wr_cpl_gen,
+    output logic             [DOWN_GEN_W-1:0] wr_down_gen,
+           bn_cfg_if.user                     wr_regs_cfg,
+           bn_ingress_if.ord                  ing,
+           bn_hdr_if.dst                      hdr_in,
+           bn_beat_if.dst                     cpl_npt,
+           bn_beat_if.dst                     cpl_regs,
+    output logic                              wr_ing_req,
+    output logic                              wr_egr_req,
+    output logic                              wr_np_claimed,
 
     // Read half, egress side clock
-    input  logic               rd_clk,
-    input  logic               rd_rst,
-    input  logic               rd_peer_rst,
-    input  logic               rd_wr_rst_held,
-    input  logic               rd_clk_egr,
-    input  bn_cred_limit_t     rd_cred,
+    input  logic                                rd_clk,
+    input  logic                                rd_rst,
+    input  logic                                rd_peer_rst,
+    input  logic                                rd_wr_rst_held,
+    input  logic                                rd_clk_egr,
+    input  bn_cred_limit_t                      rd_cred,
     // Only bus master enable is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bn_ctrl_cfg_t       rd_cfg,
+    input  bn_ctrl_cfg_t                        rd_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               rd_contain,
-    input  logic               rd_requester_down,
-           bn_beat_if.src      p_out,
-           bn_beat_if.src      np_out,
-           bn_beat_if.src      cpl_out,
-           bn_egress_if.ord    egr,
-           bn_npt_alloc_if.ord alloc,
-           bn_slot_if.taker    int_rd_slot,
-    output logic               rd_queued,
-    output logic               rd_np_owed,
-    output logic               rd_drop,
-    output logic               rd_egr_req
+    input  logic                                rd_contain,
+    input  logic                                rd_requester_down,
+    input  logic               [DOWN_GEN_W-1:0] rd_cpl_gen,
+    output logic               [DOWN_GEN_W-1:0] rd_down_gen,
+           bn_beat_if.src                       p_out,
+           bn_beat_if.src                       np_out,
+           bn_beat_if.src                       cpl_out,
+           bn_egress_if.ord                     egr,
+           bn_npt_alloc_if.ord                  alloc,
+           bn_slot_if.taker                     int_rd_slot,
+    output logic                                rd_queued,
+    output logic                                rd_np_owed,
+    output logic                                rd_drop,
+    output logic                                rd_egr_req
 );
 
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
@@ -67,9 +71,9 @@ module bn_ord
   localparam int unsigned META_W = $bits(bn_meta_t);
   localparam int unsigned SEQ_W = $clog2(P_HDR_DEPTH) + 2;
   localparam int unsigned P_ENTRY_W = HDR_W + META_W + BEAT_CNT_W;
-  localparam int unsigned GEN_W = 2;
+  localparam int unsigned GEN_W = DOWN_GEN_W;
   localparam int unsigned NP_ENTRY_W = HDR_W + META_W + GEN_W;
-  localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W;
+  localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W + GEN_W;
   localparam int unsigned ORDER_W = 2 * SEQ_W + 1;
   localparam int unsigned PH_IDX_W = $clog2(P_HDR_DEPTH);
   localparam int unsigned PD_IDX_W = $clog2(P_DATA_BEATS);
@@ -186,6 +190,8 @@ module bn_ord
   logic [GEN_W-1:0] down_gen_next;
   logic [GEN_W-1:0] down_gray_q;
   logic [GEN_W-1:0] down_gen_rd;
+  logic [GEN_W-1:0] cpl_gen_q;
+  logic [GEN_W-1:0] cpl_stamp_q;
 
   // Counts seen by the write half
   logic [PH_CW-1:0] p_hdr_released_wr;
@@ -337,8 +343,23 @@ module bn_ord
       .lookup_pending(cpl_lookup_pending),
       .lookup_seq    (cpl_lookup_seq),
       .p_count       (p_count),
+      .stamp         (cpl_stamp_q),
       .busy          (wr_cpl_busy)
   );
+
+  // Stamp each completion with its requester's link-down count as seen here
+  // The count lags the requester's down level in this clock by two more edges, so a completion
+  // taken before this side has acted on a down, as in the first edges after this clock returns
+  // from a stop, keeps the earlier count and is dropped in the requester's clock.
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      cpl_gen_q <= '0;
+      cpl_stamp_q <= '0;
+    end else begin
+      cpl_gen_q <= wr_cpl_gen;
+      cpl_stamp_q <= cpl_gen_q;
+    end
+  end
 
   // Last posted write per requester
   bn_ord_ido #(
@@ -395,6 +416,9 @@ module bn_ord
       .gray (down_gray_q),
       .count(down_gen_rd)
   );
+
+  assign wr_down_gen = down_gen_q;
+  assign rd_down_gen = down_gen_rd;
 
   // Published counts toward the read half
   logic [PH_CW-1:0] p_pub_gray;
@@ -877,33 +901,34 @@ module bn_ord
       .CPL_HDR_DEPTH (CPL_HDR_DEPTH),
       .CPL_DATA_BEATS(CPL_DATA_BEATS)
   ) u_rd_cpl (
-      .clk         (rd_clk),
-      .rst         (rd_half_rst),
-      .stopping    (rd_stopping),
-      .published   (cpl_published_rd),
-      .arrived     (cpl_arrived),
-      .hdr_re      (cpl_hdr_re),
-      .hdr_raddr   (cpl_hdr_raddr),
-      .hdr_rdata   (cpl_hdr_rdata),
-      .data_re     (cpl_data_re),
-      .data_raddr  (cpl_data_raddr),
-      .head_idx    (cpl_head_idx),
-      .head_cleared(cpl_head_cleared),
-      .retire      (cpl_retire),
-      .out_valid   (cpl_out.valid),
-      .out_ready   (cpl_out.ready),
-      .out_hdr     (cpl_out.hdr),
-      .out_meta    (cpl_out.meta),
-      .out_sop     (cpl_out.sop),
-      .out_eop     (cpl_out.eop),
-      .out_dw_count(cpl_out.dw_count),
-      .cplh_avail  (egr.cplh_avail),
-      .cpld_avail  (egr.cpld_avail),
-      .contain     (rd_contain),
-      .hdr_release (cpl_hdr_release),
-      .beat_release(cpl_beat_release),
-      .idle        (cpl_idle),
-      .busy        (cpl_busy)
+      .clk          (rd_clk),
+      .rst          (rd_half_rst),
+      .stopping     (rd_stopping),
+      .published    (cpl_published_rd),
+      .arrived      (cpl_arrived),
+      .hdr_re       (cpl_hdr_re),
+      .hdr_raddr    (cpl_hdr_raddr),
+      .hdr_rdata    (cpl_hdr_rdata),
+      .data_re      (cpl_data_re),
+      .data_raddr   (cpl_data_raddr),
+      .head_idx     (cpl_head_idx),
+      .head_cleared (cpl_head_cleared),
+      .retire       (cpl_retire),
+      .out_valid    (cpl_out.valid),
+      .out_ready    (cpl_out.ready),
+      .out_hdr      (cpl_out.hdr),
+      .out_meta     (cpl_out.meta),
+      .out_sop      (cpl_out.sop),
+      .out_eop      (cpl_out.eop),
+      .out_dw_count (cpl_out.dw_count),
+      .cplh_avail   (egr.cplh_avail),
+      .cpld_avail   (egr.cpld_avail),
+      .contain      (rd_contain),
+      .requester_gen(rd_cpl_gen),
+      .hdr_release  (cpl_hdr_release),
+      .beat_release (cpl_beat_release),
+      .idle         (cpl_idle),
+      .busy         (cpl_busy)
   );
 
   assign rd_egr_req  = p_data_re || cpl_data_re;

@@ -9,7 +9,7 @@ module bn_ord_rd_cpl
     localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1),
     localparam int unsigned BEAT_CNT_W = $clog2(MAX_PAYLOAD_BYTES * 8 / DATA_W + 1),
     localparam int unsigned META_W = $bits(bn_meta_t),
-    localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W,
+    localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W + DOWN_GEN_W,
     localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH),
     localparam int unsigned CD_IDX_W = $clog2(CPL_DATA_BEATS),
     localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1
@@ -43,6 +43,7 @@ module bn_ord_rd_cpl
     input logic [ CRED_HDR_W-1:0] cplh_avail,
     input logic [CRED_DATA_W-1:0] cpld_avail,
     input logic                   contain,
+    input logic [ DOWN_GEN_W-1:0] requester_gen,
 
     // Returned space
     output logic                  hdr_release,
@@ -64,6 +65,7 @@ module bn_ord_rd_cpl
   bn_meta_t head_meta;
   logic [BEAT_CNT_W-1:0] head_beats;
   logic [DW_CNT_W-1:0] head_last_dw;
+  logic [DOWN_GEN_W-1:0] head_gen;
   logic [BEAT_CNT_W-1:0] head_out_beats;
   logic [CRED_DATA_W-1:0] head_need;
   logic skip;
@@ -73,12 +75,13 @@ module bn_ord_rd_cpl
   logic out_free;
   logic load;
 
-  assign {head_last_dw, head_beats, head_meta, head_hdr} = hdr_rdata;
+  assign {head_gen, head_last_dw, head_beats, head_meta, head_hdr} = hdr_rdata;
   assign head_out_beats = (head_beats == '0) ? BEAT_CNT_W'(1) : head_beats;
   assign head_need = (head_beats == '0) ? '0 : CRED_DATA_W'((hdr_len_dw(head_hdr) + 11'd3) >> 2);
 
-  // Completions toward a contained link are dropped whole
-  assign skip = head_valid_q && contain && (beat_num_q == '0);
+  // Drop whole the completions toward a contained link, and those taken before the write half
+  // had seen the requester's last link down
+  assign skip = head_valid_q && (contain || head_gen != requester_gen) && (beat_num_q == '0);
 
   // Load one beat per cycle once the head may pass every earlier write
   assign first = (beat_num_q == '0);

@@ -11,7 +11,7 @@ module bn_ord_wr_cpl
     localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1),
     localparam int unsigned BEAT_CNT_W = $clog2(MAX_PAYLOAD_BYTES * 8 / DATA_W + 1),
     localparam int unsigned META_W = $bits(bn_meta_t),
-    localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W,
+    localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W + DOWN_GEN_W,
     localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH),
     localparam int unsigned CD_IDX_W = $clog2(CPL_DATA_BEATS),
     localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1,
@@ -66,6 +66,7 @@ module bn_ord_wr_cpl
     input  logic                   lookup_pending,
     input  logic [      SEQ_W-1:0] lookup_seq,
     input  logic [      SEQ_W-1:0] p_count,
+    input  logic [ DOWN_GEN_W-1:0] stamp,
 
     output logic busy
 );
@@ -92,6 +93,7 @@ module bn_ord_wr_cpl
 
   logic [HDR_W-1:0] hdr_q;
   bn_meta_t meta_q;
+  logic [DOWN_GEN_W-1:0] stamp_q;
   logic [NUM_RIDS-1:0] match_q;
   logic [NUM_RIDS-1:0] match_now;
   logic [BEAT_CNT_W-1:0] beats_q;
@@ -188,7 +190,13 @@ module bn_ord_wr_cpl
   // Header write at the last beat
   assign hdr_we = run && take && keep && in_eop;
   assign hdr_waddr = hdr_idx_q;
-  assign hdr_wdata = {in_dw_count, beats_total, in_sop ? in_meta : meta_q, in_sop ? in_hdr : hdr_q};
+  assign hdr_wdata = {
+    in_sop ? stamp : stamp_q,
+    in_dw_count,
+    beats_total,
+    in_sop ? in_meta : meta_q,
+    in_sop ? in_hdr : hdr_q
+  };
 
   always_ff @(posedge clk) begin
     if (rst || !run) begin
@@ -196,6 +204,7 @@ module bn_ord_wr_cpl
       last_regs_q <= 1'b0;
       hdr_q <= '0;
       meta_q <= '0;
+      stamp_q <= '0;
       match_q <= '0;
       beats_q <= '0;
       hdr_idx_q <= '0;
@@ -207,6 +216,7 @@ module bn_ord_wr_cpl
         if (in_sop) begin
           hdr_q <= in_hdr;
           meta_q <= in_meta;
+          stamp_q <= stamp;
           match_q <= match_now;
           last_regs_q <= (pick == OWNER_REGS);
         end

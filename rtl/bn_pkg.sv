@@ -8,6 +8,9 @@ package bn_pkg;
   localparam int unsigned MAX_PAYLOAD_BYTES = 512;
   localparam int unsigned LINE_BYTES = 64;
 
+  // Link-down count of a requester, carried by its queued requests and completions
+  localparam int unsigned DOWN_GEN_W = 2;
+
   // Upper bounds of the swept parameters, used for fixed-width fields
   localparam int unsigned MAX_TAGS = 128;
   localparam int unsigned MAX_SEGS = 64;

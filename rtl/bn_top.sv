@@ -394,6 +394,10 @@ module bn_top
   logic b_down_in_a;
   logic a_rst_in_b;
   logic b_rst_in_a;
+  logic [DOWN_GEN_W-1:0] a_down_gen;
+  logic [DOWN_GEN_W-1:0] b_down_gen;
+  logic [DOWN_GEN_W-1:0] a_down_gen_in_b;
+  logic [DOWN_GEN_W-1:0] b_down_gen_in_a;
   logic a_rst_held_in_b;
   logic b_rst_held_in_a;
   logic ab_quarantine_sync;
@@ -785,6 +789,8 @@ module bn_top
       .wr_clk_ing       (a_clk_ing),
       .wr_clk_egr       (a_clk_egr),
       .wr_link_down     (a_link_down_q),
+      .wr_cpl_gen       (b_down_gen_in_a),
+      .wr_down_gen      (a_down_gen),
       .wr_regs_cfg      (a_regs_cfg.user),
       .ing              (ab_ingress.ord),
       .hdr_in           (a_xlat_hdr_bus.dst),
@@ -802,6 +808,8 @@ module bn_top
       .rd_cfg           (b_cfg),
       .rd_contain       (b_contain),
       .rd_requester_down(a_down_in_b),
+      .rd_cpl_gen       (b_down_gen),
+      .rd_down_gen      (a_down_gen_in_b),
       .p_out            (ab_p_out.src),
       .np_out           (ab_np_out.src),
       .cpl_out          (ab_cpl_out.src),
@@ -832,6 +840,8 @@ module bn_top
       .wr_clk_ing       (b_clk_ing),
       .wr_clk_egr       (b_clk_egr),
       .wr_link_down     (b_link_down_q),
+      .wr_cpl_gen       (a_down_gen_in_b),
+      .wr_down_gen      (b_down_gen),
       .wr_regs_cfg      (b_regs_cfg.user),
       .ing              (ba_ingress.ord),
       .hdr_in           (b_xlat_hdr_bus.dst),
@@ -849,6 +859,8 @@ module bn_top
       .rd_cfg           (a_cfg),
       .rd_contain       (a_contain),
       .rd_requester_down(b_down_in_a),
+      .rd_cpl_gen       (a_down_gen),
+      .rd_down_gen      (b_down_gen_in_a),
       .p_out            (ba_p_out.src),
       .np_out           (ba_np_out.src),
       .cpl_out          (ba_cpl_out.src),
