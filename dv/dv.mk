@@ -265,6 +265,13 @@ $(DV_BUILD)/reduced/Vbn_tb_top: dv/gl/bn_gl_rtl_sizes.sv
 # down the controller may make, a few cycles more, and 4 cycles
 DV_RUNS_default += down_cut_posted:151:down_cut_posted
 
+# Downs of a side that start and end while the other side's clock is stopped, in the default
+# build and in the reduced build, whose run passes its queue depths for the containment bound
+DV_STOPDOWN_TESTS := stopdown_cpl+stopdown_owed+stopdown_event+stopdown_four
+DV_RUNS_default += stopdown:161:$(DV_STOPDOWN_TESTS)
+DV_RUNS_reduced += stopdown:161:$(DV_STOPDOWN_TESTS)
+DV_ARGS_reduced_stopdown := $(addprefix +,$(DV_REDUCED_DEPTHS))
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \

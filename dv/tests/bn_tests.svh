@@ -168,6 +168,10 @@ class bn_tests #(
       "down_peer_stopped": test_down_peer_stopped();
       "down_cut_posted": test_down_cut_posted();
       "orphan_read", "orphan_bme", "orphan_peer", "orphan_return": run_orphan(name);
+      "stopdown_cpl": test_stopdown_cpl();
+      "stopdown_owed": test_stopdown_owed();
+      "stopdown_event": test_stopdown_event();
+      "stopdown_four": test_stopdown_four();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -192,6 +196,7 @@ class bn_tests #(
   `include "bn_tests_busy.svh"
   `include "bn_tests_stay.svh"
   `include "bn_tests_orphan.svh"
+  `include "bn_tests_stopdown.svh"
   `include "bn_tests_cut.svh"
   `include "bn_random.svh"
 endclass
