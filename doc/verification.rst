@@ -47,7 +47,7 @@ macro build runs the macro models (see Macro build), and the narrow build
 sets DATA_W to 128 for the posted and held-header tests. The reduced build has
 the sizes of the reduced top of the gate-level runs (GL_TOP_PARAMS), a 128-bit
 data bus with every other size at the smallest that the parameter table
-allows, and runs the orphan tests. Its completion buffer size is set through
+allows, and runs the orphan and stopdown tests. Its completion buffer size is set through
 the same bind as in ``make gl-rtl``. The throughput, translation and read
 tests run with the two clocks 0.5% apart.
 
@@ -192,6 +192,10 @@ orphan_peer                A peer scratchpad read of x taken behind a write held
 orphan_return              Reads of x taken 0 to 3 cycles after its link returns are answered, and the read taken before the down is not
 down_return_first          Side A's link down for 300 cycles, then one read taken 0 to 3 cycles after the return, which leaves B and completes
 down_peer_stopped          A read of A taken one cycle before A's link goes down, with B's clock stopped 0 to 12 of its cycles into the down and restarted after the return, neither leaves B nor is answered
+stopdown_cpl               A BAR2 read of x outstanding on y's link while y's clock is stopped through a down of x. Its completion, returned after y's clock runs again, is discarded, and a new read of x with the same tag gets its own data, both ways (default and reduced builds, see below)
+stopdown_owed              The same with y's link down and y's clock stopped 2 to 6 cycles into it, before the UR owed by y's flush is delivered. The UR never reaches x
+stopdown_event             A BAR2 read of x held at y for NP header credits while y's clock is stopped through a down of x. It never leaves y, and y requests its link vector once its clock runs again
+stopdown_four              The same through four downs of x
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -729,6 +733,47 @@ cycles after A's first down cycle, A's link returns 300 of A's cycles later
 and B's clock restarts 50 cycles after that. The read is predicted as
 forwarded, so B's completer would answer it if it left. It must not leave B,
 no completion may reach A, and a read after the 13 rounds must complete.
+
+The stopdown tests (run stopdown of the default and reduced builds) take x's
+link down while y's clock is stopped low, with y's link in L0 and ``y_rst_n``
+high, and run y's clock again only after x's link has returned. Every down
+lasts the local containment bound of the build plus 100 cycles of x, and the
+round counts x's cycles from the take of a 2-dword BAR2 read of x, as in the
+orphan tests, with CPL_TIMEOUT at 256 cycles on both sides.
+
+- stopdown_cpl holds the read at y's completer and stops y 20 cycles after the
+  read left y. X's link goes down 20 cycles later, and y's clock runs again
+  100 cycles after the return. Then y's partner returns the read's completion
+  and x takes a new read with the same requester ID and tag, in either order.
+  The new read is taken only after y's clock runs again, because a read that
+  x takes while y is still stopped is discarded (Orphaned reads).
+- stopdown_owed takes y's link down 20 cycles after the read left y and stops
+  y 2 to 6 of its cycles into the down. The read's answer is lost with y's
+  link. X's link goes down and returns as above, and y's link returns after
+  the containment bound once y's clock runs again.
+- stopdown_event holds y's NP header credits from before the take and stops y
+  100 cycles after it. Y's credits return 50 cycles after its clock runs
+  again.
+- stopdown_four does the same with four downs of x, 100 cycles apart.
+
+In every round y's clock must make no edge while it is stopped, the read must
+leave y once (stopdown_cpl twice, the second time the new read, and none in
+stopdown_event and stopdown_four), and the only completion at x must be the
+new read's, with its own data. X must make no error report, ERR_STATUS,
+CNT_UR, CNT_UNEXP_CPL and CNT_TIMEOUT of x and CNT_TIMEOUT and CNT_UNEXP_CPL
+of y must read 0, and STATUS.PEER_DOWN of y must read 0 at the end. Y must
+request VEC_LINK after its clock runs again. STATUS.PEER_DOWN of y is not
+read while it is set, because it is high for a few cycles only. Each round
+ends by counting the tags of direction xy. With y's completer holding its
+reads, exactly NUM_TAGS of NUM_TAGS + 2 new reads of x must leave y, each with
+its own tag, and all must be answered once the completer releases them.
+
+On RTL that sampled x's down level in y's clock alone, every round of the four
+tests failed in both builds. The stale completion or the owed UR reached x in
+stopdown_cpl and stopdown_owed, y made no link request in any of them, and
+the read left y after its credits returned in stopdown_four. With y's clock
+left running through the same rounds, on the same RTL, stopdown_cpl,
+stopdown_event and stopdown_four passed.
 
 bn_npt unit tests
 =================
