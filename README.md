@@ -194,9 +194,9 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
 | bn_top | 281,155 | 73,346 | 56 | 63,722 |
 
-The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, reset
-catches, reset synchronizers and link-down registers, and flops that lost their names in
-synthesis.
+The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
+catches of resets and link downs, reset synchronizers and link-down registers, and flops that
+lost their names in synthesis.
 
 ## Known issues
 
@@ -227,14 +227,11 @@ laid out, and the top-level netlist misses hold before placement.
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
-- A clock stopped through a whole down of the other side: if `y_clk` stops before x's link
-  goes down and runs again only after it has returned, y's units never see the down level. The
-  queue toward y still discards x's earlier reads by their link-down count, but reads that had
-  already left it are not withdrawn in y's transmit unit, x's tags in use at y are not orphaned
-  and completions stored for x are not purged, so their completions can reach x after its
-  return. A reset of x is caught across a stopped clock (bn_rst_catch), a link down is not. The
-  two-bit count itself wraps, so a read could also leave if `y_clk` stayed stopped through four
-  downs of x. Found by reading the RTL, not shown in a test.
+- Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a down
+  of x, y discards on its return every request of x still queued toward y, also those that x
+  took after its link came back, as Orphaned reads states. They end at their
+  requester's completion timeout. Telling them apart needs the link-down count of their
+  admission, which wraps after four downs.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
