@@ -367,7 +367,8 @@ Queues, tags, power and reset
        the other side sees it through one synchronous signal, so the reads
        are orphaned, owed completions discarded, queued reads discarded
        and the link event raised.
-     - make test-top: stopped_reset, STOPDOWN_TESTS
+     - make test-top: stopped_reset, stopdown_cpl, stopdown_owed,
+       stopdown_event, stopdown_four
    * - P-6
      - A refusal queue of NP_DEPTH entries has room only if the other side
        sees the link down before the slots freed by refusals reach it,

@@ -773,7 +773,10 @@ tests failed in both builds. The stale completion or the owed UR reached x in
 stopdown_cpl and stopdown_owed, y made no link request in any of them, and
 the read left y after its credits returned in stopdown_four. With y's clock
 left running through the same rounds, on the same RTL, stopdown_cpl,
-stopdown_event and stopdown_four passed.
+stopdown_event and stopdown_four passed. With x's down caught in y's clock,
+every round passed in both builds except the stopdown_owed rounds in which y
+stops 4, 5 or 6 cycles into its down. In those the owed UR still reached x,
+about 12 of x's cycles after y's clock ran again.
 
 bn_npt unit tests
 =================
