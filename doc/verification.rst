@@ -1635,7 +1635,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 908     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 920     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1665,7 +1665,7 @@ m52   bn_ord_wr.sv 316      The non-posted part counts reads before their     ow
                             route is decided
 m53   bn_ord_wr.sv 316      The posted part counts the header reservation     own/own_regs_idle
 m54   bn_ord_wr.sv 206      The forwarded publish reads the next slot's mark  own/own_regs_idle
-m55   bn_ord.sv 422         The forwarded-published count is never cleared    random_edge
+m55   bn_ord.sv 435         The forwarded-published count is never cleared    random_edge
 m56   bn_npt_ingress.sv 382 Completions that meet no tag hold the owed status stay/stay_cpl
 ===== ===================== ================================================= ======================
 
@@ -1687,7 +1687,7 @@ Row   Line              Fault                                             Run an
 m57   bn_ord_wr.sv 172  A read admitted before a down whose header is     down_orphan/down_peer_stopped
                         still in the receive or translation stages takes
                         the new count
-m58   bn_ord.sv 386     The down count crosses in binary instead of Gray  orphan/orphan_read
+m58   bn_ord.sv 407     The down count crosses in binary instead of Gray  orphan/orphan_read
                         code
 ===== ================= ================================================= =============================
 
@@ -1719,9 +1719,9 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 877     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 889     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 907     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m48   bn_top.sv 919     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
 m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes
