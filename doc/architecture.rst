@@ -314,6 +314,17 @@ once ``b_clk`` returns, and every unit of B acts on it as on any other down.
 A sampled level would miss such a down, and the reads of A's hosts that had
 left B's port would not be orphaned.
 
+B's units act for two edges after ``b_clk`` returns on what they sampled
+before the stop, so a completion for A that u_npt_ab or u_regs_b hands to
+u_ord_ba in those edges would escape every discard in ``b_clk``. Each
+completion entry of u_ord_ba therefore carries A's link-down count as
+``b_clk`` sees it, taken from u_ord_ab at the completion's first beat and
+delayed by two edges behind A's down level there. The read half of u_ord_ba,
+in ``a_clk``, drops whole a completion whose count differs from the count of
+u_ord_ab's write half, as it does for a contained link. The count wraps after
+four downs, so a completion taken in those edges still reaches A if its link
+went down four times, or a multiple of four, while ``b_clk`` was stopped.
+
 Each side's reset is released through bn_rst_sync and used synchronously. A
 reset of one side is seen by the other side as a link down of that side, and
 the halves of the crossings in the other domain enter a held reset at a TLP

@@ -1414,7 +1414,10 @@ event. Side y acts on every down of x, also one that starts and ends while
 it. X's down state crosses like a reset of x (Reset of one side). It rises in
 y's domain at the second edge of ``y_clk`` after x has registered its link as
 down, or after ``y_clk`` returns, and falls at the fifth edge after x has
-registered its link as up again.
+registered its link as up again. A completion for x that y hands toward x in
+the first edges after ``y_clk`` returns, before y has acted on such a down,
+is discarded in x's domain without a report. This holds unless x's link went
+down a multiple of four times while ``y_clk`` was stopped.
 
 If y's bus master enable is clear, forwarded writes toward y are dropped at
 y's egress and counted in y's CNT_PEER_DROP, and forwarded reads toward y

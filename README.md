@@ -227,6 +227,10 @@ laid out, and the top-level netlist misses hold before placement.
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
 - A peer register read handed to y's register file just before x's down state reaches y can
   still be answered toward x if x's link returns within that latency.
+- Four downs while the other clock is stopped: a completion for x that y hands toward x in the
+  first edges after `y_clk` returns is dropped in x's domain by the link-down count it carries,
+  which wraps after four downs. If x's link went down a multiple of four times while `y_clk` was
+  stopped, such a completion can still reach x. Found by reading the RTL, not shown in a test.
 - Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a down
   of x, y discards on its return every request of x still queued toward y, also those that x
   took after its link came back, as Orphaned reads states. They end at their
