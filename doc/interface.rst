@@ -1382,6 +1382,8 @@ covers the TLPs queued when containment starts. A TLP that y is still
 receiving then arrives at y's pace, so the bound does not cover it, and
 neither does one that y takes later. It is discarded whole once it has
 arrived if x is still in containment, and delivered whole otherwise. A
+completion whose first beat y took before it had seen x's down is discarded
+whole in either case, because it answers a read that x has forgotten. A
 refusal is taken in the cycle it is offered, whatever y's completion path
 does. A refused read keeps its non-posted slot until its UR completion has
 left the tracker toward y, so the refusals held for y never outnumber
@@ -1440,7 +1442,8 @@ normal timeout and quarantine.
 
 A down shorter than Requirements on the controller allows still causes the
 flush. Containment then ends when the link returns to L0, and whatever is
-still queued toward x is delivered.
+still queued toward x is delivered, apart from the completions that y took
+before it had seen the down.
 
 Reset of one side
 =================

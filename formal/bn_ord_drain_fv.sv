@@ -76,7 +76,7 @@ module bn_ord_drain_fv
   localparam int unsigned NP_IDX_W = $clog2(NP_DEPTH);
   localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH);
   localparam int unsigned P_ENTRY_W = HDR_W + META_W + BEAT_CNT_W;
-  localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W;
+  localparam int unsigned CPL_ENTRY_W = HDR_W + META_W + BEAT_CNT_W + DW_CNT_W + DOWN_GEN_W;
   localparam int unsigned ORDER_W = 2 * SEQ_W + 1;
   localparam logic [1:0] RUN = 2'b00;
   localparam logic [1:0] STOP = 2'b01;

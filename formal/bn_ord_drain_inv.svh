@@ -708,8 +708,13 @@ always_comb begin
       entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[cpl_slot(dut.u_rd_cpl.fetch_idx_q, GW'(index))];
       if (GW'(index) < c_we_q - c_fetch_q) begin
         `BN_FV_INV(entry[HDR_W+META_W+:BEAT_CNT_W] <= BEAT_CNT_W'(MAX_BEATS));
+        `BN_FV_INV(entry[CPL_ENTRY_W-1-:DOWN_GEN_W] == '0);
       end
     end
+
+    // The link-down counts are tied to zero, so every stamp is zero
+    `BN_FV_INV(dut.cpl_gen_q == '0 && dut.cpl_stamp_q == '0 && dut.u_wr_cpl.stamp_q == '0);
+    if (dut.u_rd_cpl.head_valid_q) `BN_FV_INV(dut.u_rd_cpl.head_gen == '0);
 
     `BN_FV_INV(c_bin_q - c_bfreed_q <= CD_CW'(CPL_DATA_BEATS));
     `BN_FV_INV(6'(CD_CW'(c_bin_q - c_bseen_q[2])) + ((dut.u_wr_cpl.owner_q != 2'd0 && cpl_data_q) ?

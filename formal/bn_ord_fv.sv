@@ -1959,7 +1959,8 @@ module bn_ord_fv
     if (CHECKS[3]) begin : g_cpl
       localparam int unsigned CH_IDX_W = $clog2(CPL_HDR_DEPTH);
       localparam int unsigned CH_CW = $clog2(CPL_HDR_DEPTH) + 1;
-      localparam int unsigned CPL_ENTRY_W = HDR_W + $bits(bn_meta_t) + BEAT_CNT_W + DW_CNT_W;
+      localparam int unsigned CPL_ENTRY_W = HDR_W + $bits(bn_meta_t) + BEAT_CNT_W + DW_CNT_W +
+          DOWN_GEN_W;
 
       logic [SERIAL_W-1:0] cpl_retired;
       logic [SERIAL_W-1:0] cpl_pub;
@@ -2015,6 +2016,8 @@ module bn_ord_fv
           if (cpl_long_q) assert (cpl_data_q);
           assert (dut.u_wr_cpl.owner_q == (cpl_valid_q && cpl_beat_q != '0 ? 2'd1 : 2'd0));
           assert (!dut.u_wr_cpl.last_regs_q);
+          // The link-down counts are tied to zero, so every stamp is zero
+          assert (dut.cpl_gen_q == '0 && dut.cpl_stamp_q == '0 && dut.u_wr_cpl.stamp_q == '0);
           if (cpl_valid_q && cpl_beat_q != '0) begin
             assert (cpl_written_q - rel_seen_q[CPL_LANE][2] < SERIAL_W'(CPL_HDR_DEPTH));
             assert (dut.u_wr_cpl.hdr_q == cpl_npt.hdr);
@@ -2045,6 +2048,7 @@ module bn_ord_fv
           end
           if (dut.u_rd_cpl.head_valid_q) begin
             assert (cpl_head_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_retired);
+            assert (dut.u_rd_cpl.head_gen == '0);
           end
           if (cpl_out.valid) begin
             assert (cpl_out.meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] ==
@@ -2065,6 +2069,7 @@ module bn_ord_fv
               cpl_entry = dut.u_cpl_hdr_array.g_flops.g_slice[0].mem[CH_IDX_W'(cpl_serial)];
               cpl_entry_meta = cpl_entry[HDR_W+:$bits(bn_meta_t)];
               assert (cpl_entry_meta.reg_data[3*SERIAL_W-1:2*SERIAL_W] == cpl_serial);
+              assert (cpl_entry[CPL_ENTRY_W-1-:DOWN_GEN_W] == '0);
             end
           end
         end
