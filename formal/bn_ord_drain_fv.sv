@@ -193,6 +193,7 @@ module bn_ord_drain_fv
       .rd_requester_down(1'b0),
       .wr_link_down     (1'b0),
       .wr_cpl_gen       ('0),
+      .wr_regs_read     (1'b0),
       .wr_down_gen      (),
       .rd_cpl_gen       ('0),
       .rd_down_gen      (),

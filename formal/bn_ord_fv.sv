@@ -176,6 +176,7 @@ module bn_ord_fv
       .rd_requester_down(rd_requester_down),
       .wr_link_down     (wr_link_down),
       .wr_cpl_gen       ('0),
+      .wr_regs_read     (1'b0),
       .wr_down_gen      (),
       .rd_cpl_gen       ('0),
       .rd_down_gen      (),
@@ -2006,6 +2007,10 @@ module bn_ord_fv
         cpl_entry = '0;
         cpl_entry_meta = '0;
         cpl_serial = '0;
+        // The link-down counts are tied to zero, so every stamp is zero
+        if (started) begin
+          assert (dut.cpl_gen_q == '0 && dut.cpl_stamp_q == '0 && dut.u_wr_cpl.stamp_q == '0);
+        end
         if (started && both_ran_q) begin
           assert (cpl_out_count_q == cpl_retired + SERIAL_W'(cpl_loading) -
                   SERIAL_W'(cpl_out.valid && cpl_out.sop));
@@ -2016,8 +2021,6 @@ module bn_ord_fv
           if (cpl_long_q) assert (cpl_data_q);
           assert (dut.u_wr_cpl.owner_q == (cpl_valid_q && cpl_beat_q != '0 ? 2'd1 : 2'd0));
           assert (!dut.u_wr_cpl.last_regs_q);
-          // The link-down counts are tied to zero, so every stamp is zero
-          assert (dut.cpl_gen_q == '0 && dut.cpl_stamp_q == '0 && dut.u_wr_cpl.stamp_q == '0);
           if (cpl_valid_q && cpl_beat_q != '0) begin
             assert (cpl_written_q - rel_seen_q[CPL_LANE][2] < SERIAL_W'(CPL_HDR_DEPTH));
             assert (dut.u_wr_cpl.hdr_q == cpl_npt.hdr);

@@ -29,6 +29,7 @@ module bn_ord
     input  logic                              wr_clk_egr,
     input  logic                              wr_link_down,
     input  logic             [DOWN_GEN_W-1:0] wr_cpl_gen,
+    input  logic                              wr_regs_read,
     output logic             [DOWN_GEN_W-1:0] wr_down_gen,
            bn_cfg_if.user                     wr_regs_cfg,
            bn_ingress_if.ord                  ing,
@@ -192,6 +193,10 @@ module bn_ord
   logic [GEN_W-1:0] down_gen_rd;
   logic [GEN_W-1:0] cpl_gen_q;
   logic [GEN_W-1:0] cpl_stamp_q;
+  logic [GEN_W-1:0] regs_stamp_q[INT_RD_SLOTS];
+  logic regs_stamp_wptr_q;
+  logic regs_stamp_rptr_q;
+  logic regs_stamp_pop;
 
   // Counts seen by the write half
   logic [PH_CW-1:0] p_hdr_released_wr;
@@ -344,6 +349,7 @@ module bn_ord
       .lookup_seq    (cpl_lookup_seq),
       .p_count       (p_count),
       .stamp         (cpl_stamp_q),
+      .regs_stamp    (regs_stamp_q[regs_stamp_rptr_q]),
       .busy          (wr_cpl_busy)
   );
 
@@ -353,11 +359,32 @@ module bn_ord
   // from a stop, keeps the earlier count and is dropped in the requester's clock.
   always_ff @(posedge wr_clk) begin
     if (wr_rst) begin
-      cpl_gen_q <= '0;
+      cpl_gen_q   <= '0;
       cpl_stamp_q <= '0;
     end else begin
-      cpl_gen_q <= wr_cpl_gen;
+      cpl_gen_q   <= wr_cpl_gen;
       cpl_stamp_q <= cpl_gen_q;
+    end
+  end
+
+  // Stamp the register file's answers with the count at their read
+  // The register file answers its peer reads in order, each in the cycle it takes the read, so
+  // an answer that waits in its slot through a down of the requester keeps the earlier count.
+  assign regs_stamp_pop = cpl_regs.valid && cpl_regs.ready;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      regs_stamp_wptr_q <= 1'b0;
+      regs_stamp_rptr_q <= 1'b0;
+    end else begin
+      regs_stamp_wptr_q <= regs_stamp_wptr_q ^ wr_regs_read;
+      regs_stamp_rptr_q <= regs_stamp_rptr_q ^ regs_stamp_pop;
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_regs_read) begin
+      regs_stamp_q[regs_stamp_wptr_q] <= cpl_stamp_q;
     end
   end
 

@@ -67,6 +67,7 @@ module bn_ord_wr_cpl
     input  logic [      SEQ_W-1:0] lookup_seq,
     input  logic [      SEQ_W-1:0] p_count,
     input  logic [ DOWN_GEN_W-1:0] stamp,
+    input  logic [ DOWN_GEN_W-1:0] regs_stamp,
 
     output logic busy
 );
@@ -94,6 +95,7 @@ module bn_ord_wr_cpl
   logic [HDR_W-1:0] hdr_q;
   bn_meta_t meta_q;
   logic [DOWN_GEN_W-1:0] stamp_q;
+  logic [DOWN_GEN_W-1:0] in_stamp;
   logic [NUM_RIDS-1:0] match_q;
   logic [NUM_RIDS-1:0] match_now;
   logic [BEAT_CNT_W-1:0] beats_q;
@@ -136,12 +138,14 @@ module bn_ord_wr_cpl
     in_sop = npt_sop;
     in_eop = npt_eop;
     in_dw_count = npt_dw_count;
+    in_stamp = stamp;
     if (pick == OWNER_REGS) begin
       in_hdr = regs_hdr;
       in_meta = regs_meta;
       in_sop = regs_sop;
       in_eop = regs_eop;
       in_dw_count = regs_dw_count;
+      in_stamp = regs_stamp;
     end
   end
 
@@ -191,7 +195,7 @@ module bn_ord_wr_cpl
   assign hdr_we = run && take && keep && in_eop;
   assign hdr_waddr = hdr_idx_q;
   assign hdr_wdata = {
-    in_sop ? stamp : stamp_q,
+    in_sop ? in_stamp : stamp_q,
     in_dw_count,
     beats_total,
     in_sop ? in_meta : meta_q,
@@ -216,7 +220,7 @@ module bn_ord_wr_cpl
         if (in_sop) begin
           hdr_q <= in_hdr;
           meta_q <= in_meta;
-          stamp_q <= stamp;
+          stamp_q <= in_stamp;
           match_q <= match_now;
           last_regs_q <= (pick == OWNER_REGS);
         end

@@ -11,6 +11,9 @@ package bn_pkg;
   // Link-down count of a requester, carried by its queued requests and completions
   localparam int unsigned DOWN_GEN_W = 2;
 
+  // Peer register read answers that a register file holds
+  localparam int unsigned INT_RD_SLOTS = 2;
+
   // Upper bounds of the swept parameters, used for fixed-width fields
   localparam int unsigned MAX_TAGS = 128;
   localparam int unsigned MAX_SEGS = 64;

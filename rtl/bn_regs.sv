@@ -45,7 +45,6 @@ module bn_regs
     output logic                  egr_req
 );
 
-  localparam int unsigned INT_RD_SLOTS = 2;
   localparam int unsigned NUM_COUNTERS = 6;
   localparam int unsigned QWORD_W = BAR0_ADDR_W - 3;
   localparam int unsigned DW_CNT_W = $clog2(DATA_W / DW_BITS + 1);
