@@ -192,6 +192,8 @@ orphan_peer                A peer scratchpad read of x taken behind a write held
 orphan_return              Reads of x taken 0 to 3 cycles after its link returns are answered, and the read taken before the down is not
 down_return_first          Side A's link down for 300 cycles, then one read taken 0 to 3 cycles after the return, which leaves B and completes
 down_peer_stopped          A read of A taken one cycle before A's link goes down, with B's clock stopped 0 to 12 of its cycles into the down and restarted after the return, neither leaves B nor is answered
+short_down_seen            A read of x outstanding on y's link while x's link goes down for 1, 2, 3 or 4 cycles, four rounds of each length both ways. Its completion, returned after the link is back, never reaches x, y raises its link event, and a new read with the same requester tag, taken 0 or 1 cycles after the return or after the old completion, gets its own completion. In half the rounds a second read held behind y's NP credits never leaves y (see below)
+downs_in_row               Four downs of x in a row, 5 to 20 cycles of L0 apart, lasting the local containment bound or more, 1 to 3 cycles, or a mix, both ways. No read taken before the last down is answered, a write of x held ahead of the reads leaves once, and reads taken 0 to 2 cycles and 40 cycles after the last return are answered (see below)
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -232,13 +234,15 @@ ends it at the last beat of the completion that ends it, or at its own last
 beat if it is malformed. A new epoch forgets every request still open. The
 first beat of every completion presented at x's transmit port, checked once
 per presentation, must answer an open request of the current epoch, and a
-completion for a forgotten request or for no request fails the test. A down
-shorter than 4 cycles of x's clock, with no reset in it, can be missed by y,
-which then still answers the requests taken before it, so those requests are
-taken back as open. Each test prints per side the epochs it spanned, the
+completion for a forgotten request or for no request fails the test. Every
+down opens an epoch, however short, because y acts on every down of x. The
+specification still lets a completion that is queued toward x when a down
+shorter than the local containment bound ends be delivered, and the monitor
+would fail such a completion, so no test leaves a completion queued toward x
+at a down that short. Each test prints per side the epochs it spanned, the
 requests recorded in each, the completions checked, the reads answered, the
-requests forgotten, malformed or kept through a short down, those still
-open, and the completions for forgotten requests and for no request.
+requests forgotten or malformed, those still open, and the completions for
+forgotten requests and for no request.
 
 The monitor fired in no test on the present RTL. In the random runs it did
 not fire either on RTL whose read half discarded only the reads queued when
@@ -729,6 +733,44 @@ cycles after A's first down cycle, A's link returns 300 of A's cycles later
 and B's clock restarts 50 cycles after that. The read is predicted as
 forwarded, so B's completer would answer it if it left. It must not leave B,
 no completion may reach A, and a read after the 13 rounds must complete.
+
+Short and repeated down tests
+-----------------------------
+
+These tests check that y acts on every down of x, however short, while y's
+clock runs. They use the round structure, port sampling and age tick of the
+orphan tests, set COALESCE to 0 on both sides, and turn y's completer off, so
+that the test returns each completion itself. Every round must see x's link
+change in exactly the cycles set. Y must raise no link event in the round
+before x's first down and at least one after it, and its STATUS.PEER_DOWN
+must read 0 at the end of the round. The error checks of the orphan tests
+apply, and every completion at x must belong to a read taken after the last
+return.
+
+short_down_seen waits until a BAR2 read of x of 64, 128 or 192 bytes has left
+y, then takes x's link down for 1 to 4 cycles, 20 to 42 cycles later. Y's
+completer returns the read's completions 100 cycles after the return, and
+they must be discarded without a report. The new read, 32 bytes longer and
+with the first read's requester ID and tag, is taken in the first cycle after
+the return, in the second when a read is held, or 300 cycles after it, and
+must leave y and be answered exactly. In the rounds with a held read, y's NP
+header credits are frozen after the first read has left, a second read of x
+is taken before the down, and the credits return 150 cycles after the
+return.
+
+downs_in_row has three reads of x of 64, 128 and 256 bytes outstanding on y's
+link before it freezes y's NP header credits, and in two rounds y's posted
+header credits with a 256-byte write of x held ahead. Two reads are then
+queued toward y, one is taken in the cycle before the first down, one in the
+first cycle of the first gap and one in the last cycle of the second gap. The
+completions of the outstanding reads return near the second and the third
+down and 60 cycles after the last return, and must all be discarded. Two reads with the
+requester tags of the first outstanding and the first queued read are taken
+after the last return, and the credits return 150 cycles after it. In rounds
+whose first down lasts 40 cycles or more, a read of y's STATUS 10 cycles into
+it must return PEER_DOWN set. The default build runs both tests with the
+clocks equal, 0.5% apart and at 455 and 360 MHz both ways, and the small
+build with the clocks 0.5% apart.
 
 bn_npt unit tests
 =================

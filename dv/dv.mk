@@ -265,6 +265,18 @@ $(DV_BUILD)/reduced/Vbn_tb_top: dv/gl/bn_gl_rtl_sizes.sv
 # down the controller may make, a few cycles more, and 4 cycles
 DV_RUNS_default += down_cut_posted:151:down_cut_posted
 
+# Every down of a side reaches the other side: a read outstanding on the other side's link
+# across downs of 1 to 4 cycles, and four downs in a row with reads outstanding, queued and
+# taken between them. The default build runs them with the clocks equal, 0.5% apart and at
+# 455 and 360 MHz both ways, the small build with the clocks apart.
+DV_DOWNS_TESTS := short_down_seen+downs_in_row
+DV_RUNS_default += downs:161:$(DV_DOWNS_TESTS) downs_skew:162:$(DV_DOWNS_TESTS) \
+  downs_fast_a:163:$(DV_DOWNS_TESTS) downs_fast_b:164:$(DV_DOWNS_TESTS)
+DV_RUNS_small += downs_skew:162:$(DV_DOWNS_TESTS)
+DV_ARGS_downs_skew = $(DV_SKEW_AB)
+DV_ARGS_downs_fast_a := +A_PERIOD_NS=2.198 +B_PERIOD_NS=2.777
+DV_ARGS_downs_fast_b := +A_PERIOD_NS=2.777 +B_PERIOD_NS=2.198
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \

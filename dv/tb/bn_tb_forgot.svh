@@ -14,10 +14,6 @@ endclass
 class bn_forgot_mon #(
     parameter int unsigned DATA_W = 512
 );
-  // A down shorter than this, in cycles of the side's own clock, can be missed by the other
-  // side, which then still answers the requests taken before it
-  localparam int unsigned SHORT_DOWN = 4;
-
   virtual bn_tb_side_if #(DATA_W) vif[2];
   string name[2];
   int unsigned cycle[2];
@@ -28,13 +24,10 @@ class bn_forgot_mon #(
   string epoch_cause[2][$];
   int unsigned recorded[2][$];
   bit down[2];
-  int unsigned down_cycle[2];
-  bit reset_in_down[2];
 
   // Requests of the current epoch not yet answered, and those forgotten, by requester key
   bn_forgot_read open[2][int unsigned][$];
   bn_forgot_read forgotten[2][int unsigned][$];
-  bn_forgot_read last_forgotten[2][$];
   bn_forgot_read arriving[2];
 
   // Completion first beats on the transmit port
@@ -47,11 +40,10 @@ class bn_forgot_mon #(
   int unsigned answered[2];
   int unsigned dropped[2];
   int unsigned malformed[2];
-  int unsigned kept_short[2];
   int unsigned stale[2];
   int unsigned unknown[2];
   int unsigned errors;
-  int unsigned base[2][7];
+  int unsigned base[2][6];
   int unsigned base_epoch[2];
   int unsigned base_recorded[2];
   int unsigned base_errors;
@@ -67,8 +59,6 @@ class bn_forgot_mon #(
       epoch_cause[s].push_back("power-up");
       recorded[s].push_back(0);
       down[s] = 1'b0;
-      down_cycle[s] = 0;
-      reset_in_down[s] = 1'b0;
       arriving[s] = null;
       shown[s] = 1'b0;
       shown_hdr[s] = '0;
@@ -77,7 +67,6 @@ class bn_forgot_mon #(
       answered[s] = 0;
       dropped[s] = 0;
       malformed[s] = 0;
-      kept_short[s] = 0;
       stale[s] = 0;
       unknown[s] = 0;
     end
@@ -87,8 +76,7 @@ class bn_forgot_mon #(
 
   function void begin_test();
     for (int s = 0; s < 2; s++) begin
-      base[s] = '{checked[s], answered[s], dropped[s], malformed[s], kept_short[s], stale[s],
-                  unknown[s]};
+      base[s] = '{checked[s], answered[s], dropped[s], malformed[s], stale[s], unknown[s]};
       base_epoch[s] = epoch[s];
       base_recorded[s] = recorded[s][epoch[s]];
     end
@@ -110,11 +98,10 @@ class bn_forgot_mon #(
       for (int e = base_epoch[s]; e <= epoch[s]; e++)
       counts = {counts, $sformatf(" %0d", recorded[s][e] - (e == base_epoch[s] ? base_recorded[s] : 0))};
       $display(
-          "%s: forgotten-request monitor at side %s: epochs %0d to %0d, requests recorded per epoch%s, %0d completions checked, %0d reads answered, %0d requests forgotten at downs and resets, %0d malformed, %0d kept through short downs, %0d open, %0d completions for forgotten requests, %0d for no request",
+          "%s: forgotten-request monitor at side %s: epochs %0d to %0d, requests recorded per epoch%s, %0d completions checked, %0d reads answered, %0d requests forgotten at downs and resets, %0d malformed, %0d open, %0d completions for forgotten requests, %0d for no request",
           test, name[s], base_epoch[s], epoch[s], counts, checked[s] - base[s][0],
           answered[s] - base[s][1], dropped[s] - base[s][2], malformed[s] - base[s][3],
-          kept_short[s] - base[s][4], open_count(s), stale[s] - base[s][5],
-          unknown[s] - base[s][6]);
+          open_count(s), stale[s] - base[s][4], unknown[s] - base[s][5]);
     end
     return errors - base_errors;
   endfunction
@@ -134,7 +121,6 @@ class bn_forgot_mon #(
     forever begin
       @(negedge vif[x].rst_n);
       new_epoch(x, "reset");
-      if (down[x]) reset_in_down[x] = 1'b1;
     end
   endtask
 
@@ -153,11 +139,9 @@ class bn_forgot_mon #(
 
   // Forget every open request of side x and start a new epoch
   function void new_epoch(int x, string cause);
-    last_forgotten[x].delete();
     foreach (open[x][key]) begin
       foreach (open[x][key][i]) begin
         forgotten[x][key].push_back(open[x][key][i]);
-        last_forgotten[x].push_back(open[x][key][i]);
         dropped[x]++;
       end
     end
@@ -167,22 +151,6 @@ class bn_forgot_mon #(
     epoch_cycle[x].push_back(cycle[x]);
     epoch_cause[x].push_back(cause);
     recorded[x].push_back(0);
-  endfunction
-
-  // Take back the requests that a down too short to be seen by the other side forgot
-  function void keep_through_short_down(int x);
-    foreach (last_forgotten[x][i]) begin
-      bn_forgot_read read;
-      read = last_forgotten[x][i];
-      for (int k = forgotten[x][read.key].size() - 1; k >= 0; k--)
-      if (forgotten[x][read.key][k] == read) forgotten[x][read.key].delete(k);
-      if (forgotten[x][read.key].size() == 0) forgotten[x].delete(read.key);
-      read.epoch = epoch[x];
-      open[x][read.key].push_back(read);
-      kept_short[x]++;
-      dropped[x]--;
-    end
-    last_forgotten[x].delete();
   endfunction
 
   function void remove_open(int x, bn_forgot_read read);
@@ -232,15 +200,13 @@ class bn_forgot_mon #(
   function void step(int x);
     bn_forgot_read read;
 
-    // Start an epoch at the first cycle that shows the link down
+    // Start an epoch at the first cycle that shows the link down, however short the down.
+    // The other side acts on every down, so it answers no request taken before one.
     if (vif[x].link_state == LINK_DOWN && !down[x]) begin
       new_epoch(x, "link down");
       down[x] = 1'b1;
-      down_cycle[x] = cycle[x];
-      reset_in_down[x] = 1'b0;
-    end else if (vif[x].link_state !== LINK_DOWN && down[x]) begin
+    end else if (vif[x].link_state !== LINK_DOWN) begin
       down[x] = 1'b0;
-      if (cycle[x] - down_cycle[x] < SHORT_DOWN && !reset_in_down[x]) keep_through_short_down(x);
     end
 
     // Nothing moves while the logic is in reset

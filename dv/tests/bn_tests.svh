@@ -167,6 +167,8 @@ class bn_tests #(
       "down_return_first": test_down_return_first();
       "down_peer_stopped": test_down_peer_stopped();
       "down_cut_posted": test_down_cut_posted();
+      "short_down_seen": test_short_down_seen();
+      "downs_in_row": test_downs_in_row();
       "orphan_read", "orphan_bme", "orphan_peer", "orphan_return": run_orphan(name);
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
@@ -193,5 +195,6 @@ class bn_tests #(
   `include "bn_tests_stay.svh"
   `include "bn_tests_orphan.svh"
   `include "bn_tests_cut.svh"
+  `include "bn_tests_downs.svh"
   `include "bn_random.svh"
 endclass
