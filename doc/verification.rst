@@ -875,6 +875,11 @@ bn_ord_hold  single_two     bmc    abc bmc3         48       Two clocks, ratio a
 bn_ord_hold  two_clock      bmc    abc bmc3         48       Two clocks, resets at any time: the bound and the safety properties
 bn_ord_hold  stopped_clock  prove  abc pdr          none     Either clock free to stop, resets at any time: the safety properties
 bn_ord_hold  duration       prove  abc pdr          none     Outside CI, not run to the end: the properties of two_clock, the bound among them, with no depth limit
+bn_catch     register       prove  abc pdr          none     Either clock free to stop, the level from a register of the other clock: the seen level is high at the second edge after every rise and for at least three cycles once it rises, high at the second to fourth edges after a fall and low from the fifth while the level stays low, falling only once the chain has cleared, and the chain is set in the step of a rise and clears at the third edge after a fall
+bn_catch     reset          prove  abc pdr          none     The properties of register with the level free to change in any solver step, as a reset that asserts at once
+bn_catch     cover          cover  smtbmc yices     30       Level free in any step: a pulse between two edges seen for exactly three cycles, a rise and a fall of the level in the step of an edge, and a fall of the seen level while the level is high again
+bn_catch     cover_register cover  smtbmc yices     30       The covers of cover with the level from a register
+bn_catch     short          bmc    abc bmc3         40       Expected to fail: the properties of reset on a chain of two stages (fails at step 4)
 bn_ord_drain queues         prove  smtbmc bitwuzla  k = 1    One clock, smallest legal queues, tags leaving use in any cycle: the queue invariants the drain bound rests on, and the empty state kept for good once no TLP may enter
 bn_ord_drain long           bmc    abc bmc3         58       Expected to fail: the queues toward a down link still busy 36 cycles after it went down
 bn_ord_drain bound_cpl      bmc    abc bmc3         67       Outside CI, not run to the end: from every state that meets the invariants at the cycle the link goes down, the completion lane is empty within its share of the local bound
@@ -1006,7 +1011,7 @@ the 52 steps of two_clock is checked.
 In the handshake runs a reset asserts at any step and is released on its own
 clock, no earlier than its third edge, and steps in which neither clock moves
 are skipped. The harness catches each reset in the other clock with
-bn_rst_catch, as bn_top does, and hands each half the other clock's catch
+bn_catch, as bn_top does, and hands each half the other clock's catch
 chain of its own reset. A half may run only if the other half has passed
 CLEAR out of reset since that half's last reset and since this half last ran,
 as sampled through the state synchronizer. With two clocks, a half that runs
@@ -1050,6 +1055,30 @@ two_clock harness). It was stopped at its limit of 5,400 CPU-seconds (5,716 s
 of wall clock beside other work). PDR proved the six safety properties of the
 run within frame 39, and the bound itself was still open at frame 41, so it
 has no result.
+
+The bn_catch harness checks the level catch of bn_top alone, with both
+clocks free to stop for any number of steps. This side's reset covers its
+first three edges, as bn_rst_sync releases it, and the chain and the
+synchronizer start at any value, so the properties hold from power-up. An
+edge in the step in which the level rises or falls comes before the change,
+because the multiclock model samples every flop's input in the step before
+its edge and keeps the chain set through an edge in the step of the release.
+In silicon a change that close to an edge can fall on either side of it.
+
+With that rule the RTL meets the figures of the specification (Reset of one
+side). The seen level rises at the second edge after the level rises, falls
+at the fifth edge after it falls and is high for at least three cycles, and
+a pulse between two edges is seen for exactly three cycles. The seen level
+falls at an edge only if the level was low from the step before the fourth
+edge back through the step before the previous edge. A level that rises
+again in the step of the fourth edge after its fall therefore still lets the
+seen level fall at the fifth, as the cover run shows, and the seen level is
+then low for one cycle. Both proofs close with PDR in under a second of CPU
+time. A copy of the harness with any one of these edge counts made one edge
+tighter fails the reset run, and so does a copy that counts an edge in the
+step of a change as coming after it. A copy of bn_catch whose synchronizer
+samples the level instead of the chain fails the reset run at step 9, and
+its rise check alone at step 11, on a pulse that no edge samples.
 
 Link-down drain bounds
 ----------------------
@@ -1600,7 +1629,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 895     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 908     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1684,9 +1713,9 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 864     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 877     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 894     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m48   bn_top.sv 907     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
 m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes
