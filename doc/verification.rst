@@ -192,8 +192,8 @@ orphan_peer                A peer scratchpad read of x taken behind a write held
 orphan_return              Reads of x taken 0 to 3 cycles after its link returns are answered, and the read taken before the down is not
 down_return_first          Side A's link down for 300 cycles, then one read taken 0 to 3 cycles after the return, which leaves B and completes
 down_peer_stopped          A read of A taken one cycle before A's link goes down, with B's clock stopped 0 to 12 of its cycles into the down and restarted after the return, neither leaves B nor is answered
-short_down_seen            A read of x outstanding on y's link while x's link goes down for 1, 2, 3 or 4 cycles, four rounds of each length both ways. Its completion, returned after the link is back, never reaches x, y raises its link event, and a new read with the same requester tag, taken 0 or 1 cycles after the return or after the old completion, gets its own completion. In half the rounds a second read held behind y's NP credits never leaves y (see below)
-downs_in_row               Four downs of x in a row, 5 to 20 cycles of L0 apart, lasting the local containment bound or more, 1 to 3 cycles, or a mix, both ways. No read taken before the last down is answered, a write of x held ahead of the reads leaves once, and reads taken 0 to 2 cycles and 40 cycles after the last return are answered (see below)
+short_down_seen            A read of x outstanding on y's link while x's link goes down for 1, 2, 3 or 4 cycles, four rounds of each length both ways. Its completion, returned after the link is back, never reaches x, y raises its link event, and a new read with the same requester tag, taken 0 or 1 cycles after the return or after the old completion, gets its own completion. A new read taken before x's down has crossed into y may instead be discarded. In half the rounds a second read held behind y's NP credits never leaves y (see below)
+downs_in_row               Four downs of x in a row, 5 to 20 cycles of L0 apart, lasting the local containment bound or more, 1 to 3 cycles, or a mix, both ways. No read taken before the last down is answered, a write of x held ahead of the reads leaves once, and reads taken 0 to 2 cycles and 40 cycles after the last return are answered, unless taken before the last down has crossed into y (see below)
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -214,8 +214,9 @@ requester ID and tag, until the last beat of the completion that ends it has
 left x's transmit port, and fails the test if ``x_l1_permit`` is high in any
 cycle from the second after the take to that beat. A reset of x drops x's
 reads. A read whose answer the specification leaves open (taken while x's link
-is down, sent toward y as y resets, or taken within 16 cycles of y's reset) is
-judged only if its completion later leaves. Each test prints the permit
+is down or before x's down state has reached y's domain at the second edge of
+y's clock, sent toward y as y resets, or taken within 16 cycles of y's reset)
+is judged only if its completion later leaves. Each test prints the permit
 samples checked and the reads taken, answered, in doubt and still open per
 side. The random test draws L1_HYST from 0 to 255 with small values most
 often, writes it during traffic, and now and then pauses both drivers while
@@ -747,13 +748,21 @@ must read 0 at the end of the round. The error checks of the orphan tests
 apply, and every completion at x must belong to a read taken after the last
 return.
 
+A read that x takes after the return of a short down can still come before
+x's down state has crossed into y's domain, at the second edge of y's clock
+after x's first down cycle (Link-down containment). Orphaned reads discards
+every request that has not left y's port by then, so the tests time both
+clocks' edges and accept such a read either answered exactly or discarded
+without a completion. Every read taken after the crossing must be answered.
+
 short_down_seen waits until a BAR2 read of x of 64, 128 or 192 bytes has left
 y, then takes x's link down for 1 to 4 cycles, 20 to 42 cycles later. Y's
 completer returns the read's completions 100 cycles after the return, and
 they must be discarded without a report. The new read, 32 bytes longer and
 with the first read's requester ID and tag, is taken in the first cycle after
 the return, in the second when a read is held, or 300 cycles after it, and
-must leave y and be answered exactly. In the rounds with a held read, y's NP
+must leave y and be answered exactly. If it came before the crossing and was
+discarded, one more such read follows 302 cycles after the return. In the rounds with a held read, y's NP
 header credits are frozen after the first read has left, a second read of x
 is taken before the down, and the credits return 150 cycles after the
 return.
@@ -764,13 +773,22 @@ header credits with a 256-byte write of x held ahead. Two reads are then
 queued toward y, one is taken in the cycle before the first down, one in the
 first cycle of the first gap and one in the last cycle of the second gap. The
 completions of the outstanding reads return near the second and the third
-down and 60 cycles after the last return, and must all be discarded. Two reads with the
-requester tags of the first outstanding and the first queued read are taken
+down and 60 cycles after the last return, and must all be discarded. Two
+reads with the requester tags of the first outstanding and the first queued read are taken
 after the last return, and the credits return 150 cycles after it. In rounds
 whose first down lasts 40 cycles or more, a read of y's STATUS 10 cycles into
 it must return PEER_DOWN set. The default build runs both tests with the
 clocks equal, 0.5% apart and at 455 and 360 MHz both ways, and the small
 build with the clocks 0.5% apart.
+
+With the clocks at 455 and 360 MHz, the side at 360 MHz as x and its link
+down for one cycle, a read taken in the first cycle after the return was
+discarded although it came after the crossing. In short_down_seen of the
+downs_fast_a run (x B) the first edge of A followed B's down cycle by
+0.168 ns, so the read was taken 0.41 ns after the crossing, and it left
+neither A nor was it answered. The same happened in downs_in_row of the
+downs_fast_b run (x A) after the last of four short downs. Every other round
+of the four default runs and of the small run passed.
 
 bn_npt unit tests
 =================

@@ -75,6 +75,11 @@ class bn_owed_mon #(
   bit peer_reset[2];
   int unsigned since_peer_reset[2];
 
+  // Edges of the other clock still to come before side x's latest down has crossed into its
+  // domain. A read toward the other side taken before then can be discarded with the reads
+  // taken before the down.
+  int unsigned crossing_left[2];
+
   // Counts per side, and their values at the start of the test
   int unsigned samples[2];
   int unsigned permitted[2];
@@ -98,6 +103,7 @@ class bn_owed_mon #(
       own_reset[s] = 1'b0;
       peer_reset[s] = 1'b0;
       since_peer_reset[s] = PEER_RESET_WINDOW;
+      crossing_left[s] = 0;
       samples[s] = 0;
       permitted[s] = 0;
       tracked[s] = 0;
@@ -207,7 +213,7 @@ class bn_owed_mon #(
       reads[x].delete(i);
       dropped[x]++;
     end
-    if (read.toward_peer && since_peer_reset[x] < PEER_RESET_WINDOW) begin
+    if (read.toward_peer && (since_peer_reset[x] < PEER_RESET_WINDOW || crossing_left[x] > 0)) begin
       read.uncertain = 1'b1;
       unsure[x]++;
     end
@@ -245,6 +251,9 @@ class bn_owed_mon #(
     bit checked;
     bn_owed_read read;
     y = 1 - x;
+
+    // Count this edge toward the crossing of the other side's latest down
+    if (crossing_left[y] > 0) crossing_left[y]--;
 
     // Drop every read at a reset of this side, which loses them all
     if (own_reset[x] || !vif[x].rst_n || vif[x].rst) begin
@@ -297,7 +306,10 @@ class bn_owed_mon #(
 
     // Hold the reads to the rule only once answered while the link is down, because the
     // completions toward a down side are discarded
-    if (vif[x].link_state == LINK_DOWN) make_uncertain(x, 1'b0);
+    if (vif[x].link_state == LINK_DOWN) begin
+      make_uncertain(x, 1'b0);
+      crossing_left[x] = 2;
+    end
 
     // Do the same for the reads toward the other side when it is reset, which loses them
     if (peer_reset[x] || !vif[y].rst_n || vif[y].rst) begin

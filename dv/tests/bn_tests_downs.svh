@@ -10,6 +10,11 @@
   int unsigned downs_msix_base;
   int unsigned downs_rounds;
 
+  // Edge times of both sides in the round and the first down edge of each down of x
+  realtime downs_x_time[$];
+  realtime downs_y_time[$];
+  realtime downs_down_time[$];
+
   // Count side x's edges beside the orphan watch and log every change of its link state
   task downs_watch_x(int x, int unsigned gen);
     logic [1:0] last;
@@ -18,10 +23,12 @@
       @(posedge env.ctrl[x].vif.clk);
       if (gen != orphan_gen) break;
       downs_cycle++;
+      downs_x_time.push_back($realtime);
       if (env.ctrl[x].vif.link_state == last) continue;
       last = env.ctrl[x].vif.link_state;
       downs_change_at.push_back(downs_cycle);
       downs_change_to.push_back(last);
+      if (last == LINK_DOWN) downs_down_time.push_back($realtime);
       if (last == LINK_DOWN && downs_seen_at < 0) begin
         downs_seen_at = $realtime;
         downs_y_first = env.ctrl[1-x].cycle;
@@ -33,6 +40,7 @@
     while (gen == orphan_gen) begin
       @(posedge env.ctrl[y].vif.clk);
       if (gen != orphan_gen) break;
+      downs_y_time.push_back($realtime);
       if (downs_seen_at >= 0 && downs_phase < 0) downs_phase = $realtime - downs_seen_at;
     end
   endtask
@@ -93,6 +101,9 @@
     downs_cycle = 0;
     downs_change_at.delete();
     downs_change_to.delete();
+    downs_x_time.delete();
+    downs_y_time.delete();
+    downs_down_time.delete();
     downs_seen_at = -1;
     downs_phase = -1;
     downs_y_first = 32'hffff_ffff;
@@ -172,6 +183,32 @@
               "%0d reads of side %s left side %s and wait at its completer (%0d expected)",
               env.held_reads[y].size(), orphan_name(1 - y), orphan_name(y), count));
   endtask
+
+  // Whether a read taken in the given cycle came before the last down of x crossed into y's
+  // domain, at the second edge of y's clock after x's down edge. Orphaned reads discards the
+  // requests that have not left y's port by then, so such a read may end without an answer.
+  function bit downs_early(int cycle);
+    realtime crossing;
+    int unsigned edges;
+    if (downs_down_time.size() == 0 || cycle < 1 || cycle > downs_x_time.size()) return 1'b0;
+    crossing = -1;
+    edges = 0;
+    foreach (downs_y_time[i]) begin
+      if (downs_y_time[i] <= downs_down_time[$]) continue;
+      edges++;
+      if (edges == 2) begin
+        crossing = downs_y_time[i];
+        break;
+      end
+    end
+    return crossing < 0 || downs_x_time[cycle-1] < crossing;
+  endfunction
+
+  // Whether a read left side y's NP port in the round
+  function bit downs_left(bn_tlp tlp);
+    foreach (orphan_y_np[i]) if (hdr_addr(orphan_y_np[i].hdr) [19:0] == tlp.addr() [19:0]) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Link of side x as planned, in cycles from cycle 0, as pairs of down and return cycles
   function void downs_check_link(int downs[$], int ups[$]);
@@ -266,8 +303,9 @@
   // A read of side x leaves side y, and x's link goes down for a few cycles before its
   // completion returns. The completion must not reach x, y must raise its link event, and
   // a new read with the same requester tag must get its own completion. The new read is
-  // taken before or after the old completion returns. With held set, a second read taken
-  // before the down waits behind y's held NP credits and must never leave y.
+  // taken before or after the old completion returns, and one taken before the down has
+  // crossed into y may be discarded instead. With held set, a second read taken before the
+  // down waits behind y's held NP credits and must never leave y.
   task test_short_down_seen();
     downs_setup();
     for (int x = 1; x >= 0; x--) begin
@@ -290,6 +328,8 @@
     int index_first;
     int index_queued;
     int index_again;
+    int index_follow;
+    bit dropped_early;
     bn_tlp first;
     bn_tlp queued;
     bn_tlp again;
@@ -297,6 +337,8 @@
     bn_tlp allowed[$];
     bn_pred pred;
     bn_pred again_pred;
+    bn_pred follow_pred;
+    bn_tlp served;
     int downs[$];
     int ups[$];
     int unsigned keys[$];
@@ -357,7 +399,22 @@
       orphan_release(y);
     end
     if (later) downs_present(again, again_at, 1'b1, index_again, again_pred);
-    orphan_until(again_at + (held ? int'(ORPHAN_QUIET) : 800));
+
+    // Follow a new read that was discarded before the down had crossed with one more
+    served = again;
+    dropped_early = 1'b0;
+    if (!later) begin
+      orphan_until(up_at + 300);
+      if (!downs_left(again) && downs_early(orphan_takes[index_again].taken)) begin
+        say("the new read was taken before the down had crossed into the other side and was discarded, one more follows with the same tag");
+        dropped_early = 1'b1;
+        env.sb.withdraw(again_pred);
+        served = downs_read(32'hc_0300 + 32'h400 * round, again_size, hdr_req_tag(first.hdr));
+        downs_present(served, up_at + 302, 1'b1, index_follow, follow_pred);
+        again_pred = follow_pred;
+      end
+    end
+    orphan_until(up_at + 302 + (held ? int'(ORPHAN_QUIET) : 800));
     orphan_stop();
 
     // Check the round
@@ -367,9 +424,10 @@
     orphan_taken_at(index_first, orphan_zero, "read before the down");
     if (held) orphan_taken_at(index_queued, left_at + 6, "held read before the down");
     orphan_taken_at(index_again, again_at, "new read with the old tag");
-    allowed.push_back(again);
+    if (dropped_early) orphan_taken_at(index_follow, up_at + 302, "second new read with the old tag");
+    allowed.push_back(served);
     downs_check_left(down_at, allowed);
-    keys.push_back(read_key(again));
+    keys.push_back(read_key(served));
     expected_cpls = downs_parts(y, again_pred.out);
     downs_check_cpls(expected_cpls, keys);
     env.check(env.sb.pending() == 0, $sformatf(
@@ -383,8 +441,8 @@
   // Several downs of side x in a row, each followed by a few cycles of L0. Reads of x are
   // outstanding on y's link and others wait behind y's held NP credits, with a write of x
   // held ahead of them in some rounds. More reads are taken one cycle before the first down
-  // and in the gaps. None of them may be answered, and reads taken after the last return
-  // must be answered as usual.
+  // and in the gaps. None of them may be answered, and reads taken after the last down has
+  // crossed into y must be answered as usual.
   task test_downs_in_row();
     int bound;
     int lengths[4][4];
@@ -549,6 +607,15 @@
     orphan_release(y);
     orphan_until(last_up + 150 + int'(ORPHAN_QUIET));
     orphan_stop();
+
+    // Take back the first read after the return if it came before the last down had crossed
+    // and was discarded
+    if (!downs_left(fresh[0]) && downs_early(orphan_takes[takes[takes.size()-2]].taken)) begin
+      say("read 0 after the last return was taken before the down had crossed into the other side and was discarded");
+      env.sb.withdraw(fresh_preds[0]);
+      void'(fresh.pop_front());
+      void'(fresh_preds.pop_front());
+    end
 
     // Check the round
     downs_check_link(downs, ups);
