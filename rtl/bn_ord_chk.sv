@@ -27,6 +27,8 @@ module bn_ord_chk
     input logic                       wr_run,
     input logic                       wr_peer_rst,
     input logic                       wr_clear,
+    input logic                       regs_read,
+    input logic                       regs_answer,
     input logic      [           1:0] wr_state,
     input logic      [           7:0] p_hdr_free,
     input logic      [           7:0] p_beat_free,
@@ -479,6 +481,30 @@ module bn_ord_chk
   c_hold_rd :
   cover property (@(posedge rd_clk) $past(rd_run) && !rd_run && !rd_rst);
 
+  // Count the register file's answers against their stamps
+  localparam int unsigned STAMP_CW = $clog2(INT_RD_SLOTS + 1);
+
+  logic [STAMP_CW:0] stamps_q;
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_rst) begin
+      stamps_q <= '0;
+    end else begin
+      stamps_q <= stamps_q + (STAMP_CW + 1)'(regs_read) - (STAMP_CW + 1)'(regs_answer);
+    end
+  end
+
+  // Every answer has its stamp, and the list never holds more than the slots
+  a_regs_stamp_held :
+  assert property (@(posedge wr_clk) disable iff (wr_rst) regs_answer |-> stamps_q != '0 || regs_read);
+
+  a_regs_stamp_room :
+  assert property (@(posedge wr_clk) disable iff (wr_rst)
+      stamps_q <= (STAMP_CW + 1)'(INT_RD_SLOTS));
+
+  c_regs_stamps_full :
+  cover property (@(posedge wr_clk) disable iff (wr_rst) stamps_q == (STAMP_CW + 1)'(INT_RD_SLOTS));
+
 endmodule
 
 bind bn_ord bn_ord_chk #(
@@ -496,6 +522,8 @@ bind bn_ord bn_ord_chk #(
     .wr_run           (wr_run),
     .wr_peer_rst      (wr_peer_rst),
     .wr_clear         (wr_clear),
+    .regs_read        (wr_regs_read),
+    .regs_answer      (regs_stamp_pop),
     .wr_state         (wr_state),
     .p_hdr_free       (ing.p_hdr_free),
     .p_beat_free      (ing.p_beat_free),
