@@ -23,16 +23,18 @@ for file in "$@"; do
     failed=$((failed + 1))
     continue
   fi
+  run=$(basename "$file" .result)
   while read -r verdict config test rest; do
     listed=0
     [ -n "${known[$test]+x}" ] && listed=1
     [ -n "${known[$config/$test]+x}" ] && listed=1
+    [ -n "${known[$config/$run/$test]+x}" ] && listed=1
     case "$verdict" in
       PASSED)
-        if [ $listed -eq 1 ]; then fixed+=("$config/$test"); else passed=$((passed + 1)); fi ;;
+        if [ $listed -eq 1 ]; then fixed+=("$config/$run/$test"); else passed=$((passed + 1)); fi ;;
       FAILED)
         if [ $listed -eq 1 ]; then
-          known_failed+=("$config/$test")
+          known_failed+=("$config/$run/$test")
         else
           echo "FAILED $config $test $rest"
           failed=$((failed + 1))
