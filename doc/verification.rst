@@ -1698,7 +1698,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 920     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 922     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1728,7 +1728,7 @@ m52   bn_ord_wr.sv 316      The non-posted part counts reads before their     ow
                             route is decided
 m53   bn_ord_wr.sv 316      The posted part counts the header reservation     own/own_regs_idle
 m54   bn_ord_wr.sv 206      The forwarded publish reads the next slot's mark  own/own_regs_idle
-m55   bn_ord.sv 435         The forwarded-published count is never cleared    random_edge
+m55   bn_ord.sv 473         The forwarded-published count is never cleared    random_edge
 m56   bn_npt_ingress.sv 382 Completions that meet no tag hold the owed status stay/stay_cpl
 ===== ===================== ================================================= ======================
 
@@ -1750,7 +1750,7 @@ Row   Line              Fault                                             Run an
 m57   bn_ord_wr.sv 172  A read admitted before a down whose header is     down_orphan/down_peer_stopped
                         still in the receive or translation stages takes
                         the new count
-m58   bn_ord.sv 407     The down count crosses in binary instead of Gray  orphan/orphan_read
+m58   bn_ord.sv 434     The down count crosses in binary instead of Gray  orphan/orphan_read
                         code
 ===== ================= ================================================= =============================
 
@@ -1773,6 +1773,18 @@ m59   bn_tx.sv 485      A dropped beat leaves the posted drop flag        egress
                         unchanged
 ===== ================= ================================================= =============================
 
+Row m60 takes the link-down count out of the completion read half, which
+then drops only the completions toward a contained link. stopdown_owed is
+its catching test, because the UR owed by y's flush that y hands on in the
+first edges after its clock returns then reaches x.
+
+===== ================= ================================================= =============================
+Row   Line              Fault                                             Run and test
+===== ================= ================================================= =============================
+m60   bn_ord_rd_cpl.sv  A completion with an earlier link-down count is   stopdown/stopdown_owed
+      84                not dropped
+===== ================= ================================================= =============================
+
 Rows m46 to m50 were written for the status that keeps a side busy while a
 read of its hosts is owed (``bn_owed`` and its inputs from ``bn_ord`` and
 ``bn_top``). Each names the first test of the default build's owed run that
@@ -1782,9 +1794,9 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 889     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 891     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 919     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m48   bn_top.sv 921     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
 m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes
