@@ -318,8 +318,13 @@ B's units act for two edges after ``b_clk`` returns on what they sampled
 before the stop, so a completion for A that u_npt_ab or u_regs_b hands to
 u_ord_ba in those edges would escape every discard in ``b_clk``. Each
 completion entry of u_ord_ba therefore carries A's link-down count as
-``b_clk`` sees it, taken from u_ord_ab at the completion's first beat and
-delayed by two edges behind A's down level there. The read half of u_ord_ba,
+``b_clk`` sees it, taken from u_ord_ab and delayed by two edges behind A's
+down level there. A completion from u_npt_ab takes the count at its first
+beat. An answer of u_regs_b takes the count of the cycle in which u_regs_b
+took its read, because the answer can wait in its slot for as long as
+``b_clk`` is stopped. u_ord_ba keeps those counts in a list of INT_RD_SLOTS
+entries beside the slots, which u_regs_b fills and empties in the same
+order. The read half of u_ord_ba,
 in ``a_clk``, drops whole a completion whose count differs from the count of
 u_ord_ab's write half, as it does for a contained link. The count wraps after
 four downs, so a completion taken in those edges still reaches A if its link

@@ -984,6 +984,14 @@ the free list, and each valid slot of the free list holds a free tag, each tag
 once. The hold run of bn_ord checks that the read half reaches its TLP
 boundary when its outputs are taken.
 
+The bn_ord and bn_ord_drain harnesses tie the link-down counts that a
+crossing's completions carry to zero, and hold the register file's answers
+off, so every completion keeps a zero count and only containment drops one.
+The proofs therefore say nothing about the completion count. It is checked in
+simulation only, by the stopdown and stale tests and by row m60 of the mutant
+table, and the list of the register file's stamps by the assertions of
+bn_ord_chk.
+
 The one-clock proof of bn_ord is strengthened by invariants proved with it,
 so it closes by induction of length 1. With one clock and one reset, both
 held-reset handshakes take the same steps every time, so the harness pins each
