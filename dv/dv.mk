@@ -272,6 +272,13 @@ DV_RUNS_default += stopdown:161:$(DV_STOPDOWN_TESTS)
 DV_RUNS_reduced += stopdown:161:$(DV_STOPDOWN_TESTS)
 DV_ARGS_reduced_stopdown := $(addprefix +,$(DV_REDUCED_DEPTHS))
 
+# Answers toward a side that the other side was about to hand on as its clock stopped, with
+# that side's down starting and ending in the stop, in the default and reduced builds
+DV_STALE_TESTS := stale_peer_read+stale_cpl_data+stale_owed_sweep
+DV_RUNS_default += stale:171:$(DV_STALE_TESTS)
+DV_RUNS_reduced += stale:171:$(DV_STALE_TESTS)
+DV_ARGS_reduced_stale := $(addprefix +,$(DV_REDUCED_DEPTHS))
+
 dv_word = $(word $(2),$(subst :, ,$(1)))
 
 DV_RESULTS := $(DV_BUILD)/ref/ref_xlat.result \

@@ -172,6 +172,9 @@ class bn_tests #(
       "stopdown_owed": test_stopdown_owed();
       "stopdown_event": test_stopdown_event();
       "stopdown_four": test_stopdown_four();
+      "stale_peer_read": test_stale_peer_read();
+      "stale_cpl_data": test_stale_cpl_data();
+      "stale_owed_sweep": test_stale_owed_sweep();
       "random": test_random();
       default: env.check(1'b0, {"no test named ", name});
     endcase
@@ -197,6 +200,7 @@ class bn_tests #(
   `include "bn_tests_stay.svh"
   `include "bn_tests_orphan.svh"
   `include "bn_tests_stopdown.svh"
+  `include "bn_tests_stale.svh"
   `include "bn_tests_cut.svh"
   `include "bn_random.svh"
 endclass
