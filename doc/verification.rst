@@ -196,6 +196,9 @@ stopdown_cpl               A BAR2 read of x outstanding on y's link while y's cl
 stopdown_owed              The same with y's link down and y's clock stopped 2 to 6 cycles into it, before the UR owed by y's flush is delivered. The UR never reaches x
 stopdown_event             A BAR2 read of x held at y for NP header credits while y's clock is stopped through a down of x. It never leaves y, and y requests its link vector once its clock runs again
 stopdown_four              The same through four downs of x
+stale_peer_read            A PEER_SPAD read of x with y's clock stopped 0 to 26 of its edges after the take, each edge of the answer's path to x's Cpl port, through a down of x. The answer leaves x before the down or never, and a new peer read of x with the same tag gets its own data, both ways (default and reduced builds, see below)
+stale_cpl_data             A 64-byte BAR2 read of x answered by y's partner, with y's clock stopped 0 to 12 of its edges after the completion's take at y, or up to the completion's measured path to x's Cpl port when that is longer, through a down of x. The completion leaves x before the down or never, and a new read of x with the same tag gets its own data
+stale_owed_sweep           The rounds of stopdown_owed with y's clock stopped 0 to 16 cycles into y's down. The owed UR leaves x before x's down or never
 random                     Mixed traffic both ways for 100,000 cycles (60,000 in the large build), see below
 ========================== ================================================================================
 
@@ -777,6 +780,49 @@ stopdown_event and stopdown_four passed. With x's down caught in y's clock,
 every round passed in both builds except the stopdown_owed rounds in which y
 stops 4, 5 or 6 cycles into its down. In those the owed UR still reached x,
 about 12 of x's cycles after y's clock ran again.
+
+The stale tests (run stale of the default and reduced builds) stop y's clock at
+each point of the path of an answer toward x and take x's link down and back
+while y is stopped, with the down length, cycle count and CPL_TIMEOUT of the
+stopdown tests. X's link goes down 20 of its cycles after the stop, and y's
+clock runs again 100 cycles after the return. In stale_peer_read and
+stale_cpl_data each direction starts with a round in which both clocks run and
+which measures the answer's path in y's edges.
+
+- stale_peer_read takes a read of PEER_SPAD[1] at x and stops y 0 to L of its
+  edges after the take, where L is the count of y's edges from the take to the
+  answer's first beat at x's Cpl port (26 in both builds). After the round x
+  reads PEER_SPAD[2] and [3] with the same requester ID and tag.
+- stale_cpl_data holds a 64-byte BAR2 read at y's completer. Y's partner
+  returns the completion 20 cycles after the read left y, and y stops 0 to 12
+  of its edges after the completion's first beat is taken at y's Cpl receive
+  port, or up to the measured path when that is longer (19 edges in the default
+  build and 25 in the reduced). After the round x takes a new read with the
+  same tag.
+- stale_owed_sweep runs the stopdown_owed rounds with y stopped 0 to 16 of its
+  cycles into its own down. From some point of the sweep on, y delivers the
+  owed UR before it stops, and x's read is then answered before x's down.
+
+An answer whose first beat is taken at x's Cpl port before the first cycle in
+which x's link shows down is legal, because x has not yet forgotten the read.
+It is then checked against the reference model. No answer may reach x from that
+cycle on, and no other completion may reach x in the round. The other checks
+are those of the stopdown tests, and the new read must be answered once with
+its own data. The tags of direction xy are counted at the end of each round of
+stale_cpl_data and stale_owed_sweep.
+
+On the present RTL stale_cpl_data and stale_owed_sweep pass in both builds.
+The answer left x before the down from 10 edges on in stale_cpl_data (16 in
+the reduced build), and the owed UR from 8 edges on in stale_owed_sweep.
+stale_peer_read fails in both builds and both directions in one round, with y
+stopped 11 edges after the take. Its answer reaches x's port 14 of x's cycles
+after y's clock runs again, long after x's link returned. Every other round of
+the test passes, and the answer left x before the down from 17 edges on. On RTL
+whose completions carried no count of the requester's downs, all three tests
+failed in both builds. The stale answer or UR reached x in stale_peer_read with
+y stopped 11 to 16 edges after the take, in stale_cpl_data 6 to 9 edges after
+the completion's take (9 to 15 in the reduced build), and in stale_owed_sweep 4
+to 7 cycles into y's down.
 
 bn_npt unit tests
 =================
