@@ -366,9 +366,14 @@ Queues, tags, power and reset
        while the clock was stopped until the clock returns. Every unit of
        the other side sees it through one synchronous signal, so the reads
        are orphaned, owed completions discarded, queued reads discarded
-       and the link event raised.
+       and the link event raised. A's units still act for two edges on what
+       they sampled before the stop, so every completion toward B carries
+       B's link-down count as A saw it when A took the completion, or, for
+       a register answer, its read, and B drops one whose count is not its
+       own.
      - make test-top: stopped_reset, stopdown_cpl, stopdown_owed,
-       stopdown_event, stopdown_four
+       stopdown_event, stopdown_four, stale_peer_read, stale_cpl_data,
+       stale_owed_sweep, short_down_seen, downs_in_row
    * - P-6
      - A refusal queue of NP_DEPTH entries has room only if the other side
        sees the link down before the slots freed by refusals reach it,

@@ -874,15 +874,16 @@ are those of the stopdown tests, and the new read must be answered once with
 its own data. The tags of direction xy are counted at the end of each round of
 stale_cpl_data and stale_owed_sweep.
 
-On the present RTL stale_cpl_data and stale_owed_sweep pass in both builds.
-The answer left x before the down from 10 edges on in stale_cpl_data (16 in
-the reduced build), and the owed UR from 8 edges on in stale_owed_sweep.
-stale_peer_read fails in both builds and both directions in one round, with y
-stopped 11 edges after the take. Its answer reaches x's port 14 of x's cycles
-after y's clock runs again, long after x's link returned. Every other round of
-the test passes, and the answer left x before the down from 17 edges on. On RTL
-whose completions carried no count of the requester's downs, all three tests
-failed in both builds. The stale answer or UR reached x in stale_peer_read with
+On the present RTL all three tests pass in both builds (make test-top, runs
+stale of the default and reduced builds). The answer left x before the down
+from 10 edges on in stale_cpl_data (16 in the reduced build), the owed UR
+from 8 edges on in stale_owed_sweep, and the peer answer from 17 edges on in
+stale_peer_read. With the count taken at the first beat of every completion,
+also of the register file's answers, stale_peer_read failed in both builds
+and both directions in one round, with y stopped 11 edges after the take. The
+answer then waited in its slot through the stop and reached x's port 14 of
+x's cycles after y's clock ran again. On RTL whose completions carried no
+count of the requester's downs, all three tests failed in both builds. The stale answer or UR reached x in stale_peer_read with
 y stopped 11 to 16 edges after the take, in stale_cpl_data 6 to 9 edges after
 the completion's take (9 to 15 in the reduced build), and in stale_owed_sweep 4
 to 7 cycles into y's down.
