@@ -225,8 +225,10 @@ laid out, and the top-level netlist misses hold before placement.
   queue for a peer read response slot, which only y's completion path frees, and the forwarded
   reads behind it are refused after it. The specification (Link-down containment) leaves that
   wait out of the bound, so the bound is independent of y only when no internal read is queued.
-- A peer register read handed to y's register file just before x's down state reaches y can
-  still be answered toward x if x's link returns within that latency.
+- A peer register read handed to y's register file just before x's down state reaches y: its
+  answer carries the link-down count of x as y saw it when its read was taken, and x drops it.
+  This is shown with `y_clk` stopped through the down (stale_peer_read), not with both clocks
+  running.
 - Four downs while the other clock is stopped: a completion for x that y hands toward x in the
   first edges after `y_clk` returns is dropped in x's domain by the link-down count it carries,
   which wraps after four downs. If x's link went down a multiple of four times while `y_clk` was
