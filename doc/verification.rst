@@ -1831,13 +1831,18 @@ m59   bn_tx.sv 485      A dropped beat leaves the posted drop flag        egress
 Row m60 takes the link-down count out of the completion read half, which
 then drops only the completions toward a contained link. stopdown_owed is
 its catching test, because the UR owed by y's flush that y hands on in the
-first edges after its clock returns then reaches x.
+first edges after its clock returns then reaches x. Row m61 stamps the
+register file's answers with the count at their first beat instead of at
+their read, so an answer that waits in its slot through the stop reaches x,
+and stale_peer_read fails.
 
 ===== ================= ================================================= =============================
 Row   Line              Fault                                             Run and test
 ===== ================= ================================================= =============================
 m60   bn_ord_rd_cpl.sv  A completion with an earlier link-down count is   stopdown/stopdown_owed
       84                not dropped
+m61   bn_ord_wr_cpl.sv  A register answer takes the count at its first    stale/stale_peer_read
+      148               beat
 ===== ================= ================================================= =============================
 
 Rows m46 to m50 were written for the status that keeps a side busy while a
