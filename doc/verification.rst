@@ -1753,7 +1753,7 @@ other check fails earlier.
 ===== ================= ============================================== ==================== ================================================================
 Row   Line              Fault                                          Run                  First failure
 ===== ================= ============================================== ==================== ================================================================
-m35   bn_top.sv 922     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
+m35   bn_top.sv 928     Side A's held-at-port busy bit tied low        cpl_withdrawn_l1     a_held_wake, 2 cycles after the link enters L1
 m36   bn_tx.sv 417      The write cancel applies to internal writes    egress_bme_short     a_p_master, with a scoreboard error in the same cycle
 m37   bn_tx.sv 420      The read cancel ignores the bus master enable  egress_bme_short     a_np_master, with a scoreboard error in the same cycle
 m38   bn_tx_hold.sv 185 A read's dead mark is not set once it is held  timeout_at_port      a_np_tag_live, with a_sent_in_use of bn_npt in the same cycle
@@ -1854,9 +1854,9 @@ kills it.
 Row   Line              Fault                                             Run and test           First failure
 ===== ================= ================================================= ====================== ================================================================
 m46   bn_owed.sv 84     The requester side's slot term is left out        owed/owed_hyst0        Side A's permit high from 8 cycles after the take of a BAR2 read
-m47   bn_top.sv 891     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
+m47   bn_top.sv 897     Side A's internal-read count takes forwarded      owed/owed_peer_read    a_int_no_underflow as the peer read is handed to B's register
                         reads instead of internal ones                                           file
-m48   bn_top.sv 921     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
+m48   bn_top.sv 927     Side A's owed-read bit tied low                   owed/owed_peer_read    Side A's permit high while the peer read waits behind the write
 m49   bn_ord_wr.sv 320  The slot term tied low in the write half          owed/owed_hyst0        As m46
 m50   bn_owed.sv 59     The internal-read count left out of the serving   owed/owed_peer_writes  Side A's permit high while the peer read waits in B's transmit
                         side's status                                                            unit behind the peer writes

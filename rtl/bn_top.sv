@@ -398,6 +398,8 @@ module bn_top
   logic [DOWN_GEN_W-1:0] b_down_gen;
   logic [DOWN_GEN_W-1:0] a_down_gen_in_b;
   logic [DOWN_GEN_W-1:0] b_down_gen_in_a;
+  logic a_peer_read;
+  logic b_peer_read;
   logic a_rst_held_in_b;
   logic b_rst_held_in_a;
   logic ab_quarantine_sync;
@@ -486,6 +488,10 @@ module bn_top
   // synchronizer could be sampled mid-glitch.
   assign a_down_in_b = a_rst_in_b || a_link_down_in_b;
   assign b_down_in_a = b_rst_in_a || b_link_down_in_a;
+
+  // Note each peer register read that a register file takes
+  assign a_peer_read = a_int_op.valid && (a_int_op.meta.cls == CLS_NP);
+  assign b_peer_read = b_int_op.valid && (b_int_op.meta.cls == CLS_NP);
 
   // Force the other side's status to its reset values while its reset is caught. Its flops hold
   // no reset state until its clock has run. The mask and the status are both flops of this clock,
@@ -790,7 +796,7 @@ module bn_top
       .wr_clk_egr       (a_clk_egr),
       .wr_link_down     (a_link_down_q),
       .wr_cpl_gen       (b_down_gen_in_a),
-      .wr_regs_read     (a_int_op.valid && (a_int_op.meta.cls == CLS_NP)),
+      .wr_regs_read     (a_peer_read),
       .wr_down_gen      (a_down_gen),
       .wr_regs_cfg      (a_regs_cfg.user),
       .ing              (ab_ingress.ord),
@@ -842,7 +848,7 @@ module bn_top
       .wr_clk_egr       (b_clk_egr),
       .wr_link_down     (b_link_down_q),
       .wr_cpl_gen       (a_down_gen_in_b),
-      .wr_regs_read     (b_int_op.valid && (b_int_op.meta.cls == CLS_NP)),
+      .wr_regs_read     (b_peer_read),
       .wr_down_gen      (b_down_gen),
       .wr_regs_cfg      (b_regs_cfg.user),
       .ing              (ba_ingress.ord),
@@ -889,7 +895,7 @@ module bn_top
       .tags_busy    (ab_npt_tags_busy),
       .cpl_held     (ab_npt_cpl_held),
       .int_take     (ab_np_out.valid && ab_np_out.ready && (ab_np_out.meta.route == ROUTE_INT)),
-      .int_given    (b_int_op.valid && (b_int_op.meta.cls == CLS_NP)),
+      .int_given    (b_peer_read),
       .int_dropped  (ab_egress.np_int_drop),
       .int_answer   (ba_cpl_from_regs.valid)
   );
@@ -907,7 +913,7 @@ module bn_top
       .tags_busy    (ba_npt_tags_busy),
       .cpl_held     (ba_npt_cpl_held),
       .int_take     (ba_np_out.valid && ba_np_out.ready && (ba_np_out.meta.route == ROUTE_INT)),
-      .int_given    (a_int_op.valid && (a_int_op.meta.cls == CLS_NP)),
+      .int_given    (a_peer_read),
       .int_dropped  (ba_egress.np_int_drop),
       .int_answer   (ab_cpl_from_regs.valid)
   );
