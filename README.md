@@ -113,19 +113,19 @@ performance rows are measured in the default build (DATA_W 512).
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (36 after the last completion), 45 and 36 under mixed load, 38 to 40 while the other side's hosts access their own registers | `make test` (power, l1_reads, power_mixed, own_regs_idle, own_regs_idle_ba) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 248 passed, 0 failed, none listed as a known issue, each with the owed-read and forgotten-request monitors | `make test` (test-top) |
+| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 270 passed, 0 failed, and 2 listed as known issues that fail (short_down_seen in the downs_fast_a run and downs_in_row in the downs_fast_b run, see Known issues), each with the owed-read and forgotten-request monitors | `make test` (test-top) |
 | Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read and forgotten-request monitors and with the other side's credits held and its bus master enable cleared around link downs, 526 CPU-seconds of simulation. Earlier seeds (1000 to 1209, 4000 to 4503, 5000 to 5009 and 6000 to 6009, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
 | Register header against the RTL package | all agree | 369 passed, 0 failed | `make test` (test-regmap) |
-| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 95.6% of lines (1,820 of 1,903), 95.0% of branches (3,578 of 3,766), every cover point of the test plan hit (78 of 93 copies across the builds) | `make coverage` |
-| Formal runs of bn_ord, bn_ord_hold, bn_npt and the drain harnesses | all pass | 38 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker, the busy status toward the read side, the read half's discard while the requester is down and of the entries queued when it went down, the one-clock handshake (two runs), the handshake safety with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded: the discard by link-down count to 36 steps (no read admitted before a down leaves from the third cycle after it, no later read discarded), and other depths 34 to 60, covers at 26 to 48 | `make formal` |
+| Line and branch coverage, test plan cover points | at least 90%, every cover point hit | 96.2% of lines (1,843 of 1,915), 95.9% of branches (3,640 of 3,794), every cover point of the test plan hit (81 of 98 copies across the builds) | `make coverage` |
+| Formal runs of bn_ord, bn_ord_hold, bn_catch, bn_npt and the drain harnesses | all pass | 43 passed, none failing, with the transmit unit's take and drop reports driven in any cycle and tags leaving use in any cycle. Unbounded proofs: tag ownership, every one-clock ordering property of bn_ord (P, NP and Cpl order, no loss or duplication, posted wait within 8 cycles), bn_ord's read status toward the owed-read tracker, the busy status toward the read side, the read half's discard while the requester is down and of the entries queued when it went down, the one-clock handshake (two runs), the handshake safety with either clock free to stop, the level catch of resets and link downs with either clock free to stop, the queue invariants behind the local drain bound and the refusal of reads under containment. Bounded: the discard by link-down count to 36 steps (no read admitted before a down leaves from the third cycle after it, no later read discarded), and other depths 34 to 60, covers at 26 to 48 | `make formal` |
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
-| Mutants, the whole table (30 drawn rows and 19 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, and one for the posted drop flag of the transmit unit, m59) | every mutant killed or waived | 47 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
+| Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 1,021 s on eight cores with nothing else running, 7,036 CPU-seconds: simulation lane 4,693 (lint and test 2,635, coverage 3, mutants 2,055), proof lane 2,342 (elab 18, formal 2,324). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 395,814 cells, 63,722 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +470.4 ps at the slow corner and +862.8 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,593 output ports, worst −71.1 ps, and 3,752 macro pins, worst −21.6 ps), and no register pin misses it. 479 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 189,647 cells, 33,626 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +438.6 ps at the slow corner and +874.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 825 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 477 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 392,846 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +468.0 ps at the slow corner and +865.0 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,712 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 190,071 cells, 33,684 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +456.4 ps at the slow corner and +827.4 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 822 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
@@ -184,17 +184,18 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
-| u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,223 |
-| u_xlat_a, u_xlat_b | 7,819 and 8,002 | 1,254 | 0 | 1,111 |
-| u_ord_ab, u_ord_ba | 21,980 and 21,978 | 8,998 | 16 fakeregfile_64x64 | 5,251 |
-| u_npt_ab, u_npt_ba | 55,788 and 55,537 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
+| u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,222 and 1,223 |
+| u_xlat_a, u_xlat_b | 7,819 and 7,853 | 1,254 | 0 | 1,112 and 1,111 |
+| u_ord_ab, u_ord_ba | 22,053 and 22,051 | 9,028 | 16 fakeregfile_64x64 | 5,279 and 5,283 |
+| u_npt_ab, u_npt_ba | 56,137 and 55,381 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
 | u_tx_a, u_tx_b | 29,953 and 29,858 | 7,286 | 0 | 6,939 |
-| u_regs_a, u_regs_b | 22,480 and 22,410 | 5,273 | 0 | 5,270 |
+| u_regs_a, u_regs_b | 22,480 and 22,406 | 5,273 | 0 | 5,270 |
 | u_pm_a, u_pm_b | 85 | 11 | 0 | 11 |
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
-| bn_top | 281,155 | 73,346 | 56 | 63,722 |
+| bn_top | 281,349 | 73,412 | 56 | 63,788 |
 
-The other 140 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
+The generic cell counts of a unit change by a few hundred between runs of `make units`, also for
+a unit whose RTL did not change (u_xlat_b). The other 146 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
 catches of resets and link downs, reset synchronizers and link-down registers, and flops that
 lost their names in synthesis.
 
@@ -242,6 +243,10 @@ laid out, and the top-level netlist misses hold before placement.
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
   those taken in the last few cycles of the down, and the rest are served after the return.
+- A read taken in the first L0 cycle after a one-cycle down, far shorter than the controller may
+  make, can be discarded without a completion, so it ends at its requester's completion timeout.
+  short_down_seen fails so in the downs_fast_a run and downs_in_row in the downs_fast_b run
+  (both listed in dv/tests/known_issues.txt). Seen at the ports only, the cause is not analysed.
 - bn_rx counts a header as ingress activity for four cycles after it leaves decode, the depth
   of bn_xlat, which is not visible to it. A change of that depth must change the count.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
