@@ -1607,10 +1607,11 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn by
 ``dv/mutants/draw.sh`` across the units in proportion to their size, half of
-them on control lines, and nineteen written by hand, five for single
+them on control lines, and 21 written by hand, five for single
 assertions of the transmit unit, five for the owed-read status, six for the
-busy status toward a side, two for the down count of non-posted entries and
-one for the posted drop flag of the transmit unit (see below).
+busy status toward a side, two for the down count of non-posted entries, one
+for the posted drop flag of the transmit unit and two for the down count of
+completions (see below).
 They are deliberate test bugs. ``dv/mutants/run.sh``
 applies each to its own copy of the tree under ``build/`` and runs the run
 named in its row (build and run, optionally with a subset of its tests), one
@@ -1717,6 +1718,8 @@ dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123
                     present RTL
 dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 23 in the last CI run
                                                           with the unmutated builds in ccache
+dv/mutants/run.sh   m60 and m61, each alone, on the       2 killed, 79 and 80 CPU-seconds as printed
+                    present RTL
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
