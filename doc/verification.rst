@@ -1111,9 +1111,9 @@ among them, as a bounded run to depth 36. Run to depth 48, it had cleared 37
 steps after about 360 CPU-seconds, the last step alone taking 200. On the
 shared machine the CI runs legal_one, legal_contain, legal_hold and
 legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
-legal_stopped, which run outside CI, in 231 and 104. The 38 runs of ``make
-formal`` took 2,324 CPU-seconds in the last CI run, eight at a time on a
-machine with nothing else running.
+legal_stopped, which run outside CI, in 231 and 104. The 43 runs of ``make
+formal`` took 2,052 CPU-seconds in the last CI run, eight at a time beside a
+layout run.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
 outside CI, because each run takes hours of one core. It uses a 512-bit data
@@ -1946,19 +1946,20 @@ Every check of the steps is kept: the same tests, assertions, proofs with
 their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
-tree with an empty HOME on eight cores with nothing else running, passed in
-1,021 s and 7,036 CPU-seconds. By that figure it needs about an hour on two
-cores of its own. It has not been run on two cores.
+tree with an empty HOME on eight cores, passed in 1,521 s and 6,200
+CPU-seconds, with a layout run of bn_ord on two threads and two synthesis
+runs beside it. By that figure it needs close to an hour on two cores of its
+own. It has not been run on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  662      2,635   369, 78 and 248 passed, 0 failed
-coverage    2        3       Lines 1,820 of 1,903, branches 3,578 of 3,766, every cover point hit
-mutants     357      2,055   47 killed, 0 survived, 2 waived
-elab        17       18      Passed
-formal      465      2,324   38 passed, 0 failed
-whole run   1,021    7,036   Passed
+lint, test  1,087    2,411   369, 78 and 270 passed, 0 failed, 2 known issues
+coverage    3        2       Lines 1,843 of 1,915, branches 3,640 of 3,794, every cover point hit
+mutants     431      1,720   49 killed, 0 survived, 2 waived
+elab        21       15      Passed
+formal      644      2,052   43 passed, 0 failed
+whole run   1,521    6,200   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the seven top-level builds, the formal step and the

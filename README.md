@@ -123,8 +123,8 @@ performance rows are measured in the default build (DATA_W 512).
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,021 s on eight cores with nothing else running, 7,036 CPU-seconds: simulation lane 4,693 (lint and test 2,635, coverage 3, mutants 2,055), proof lane 2,342 (elab 18, formal 2,324). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 392,846 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +468.0 ps at the slow corner and +865.0 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,598 output ports, worst −71.1 ps, and 3,712 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,521 s on eight cores beside a layout run and two synthesis runs, 6,200 CPU-seconds: simulation lane 4,133 (lint and test 2,411, coverage 2, mutants 1,720), proof lane 2,067 (elab 15, formal 2,052). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 396,867 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +506.0 ps at the slow corner and +828.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 190,928 cells, 33,684 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +494.3 ps at the slow corner and +826.9 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
@@ -184,9 +184,9 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 
 | Instance | Generic cells | Flops (bits) | Macros | ASAP7 flops |
 |---|---|---|---|---|
-| u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,222 and 1,223 |
-| u_xlat_a, u_xlat_b | 7,819 and 7,853 | 1,254 | 0 | 1,112 and 1,111 |
-| u_ord_ab, u_ord_ba | 22,053 and 22,051 | 9,028 | 16 fakeregfile_64x64 | 5,279 and 5,283 |
+| u_rx_a, u_rx_b | 2,516 | 1,227 | 0 | 1,172 |
+| u_xlat_a, u_xlat_b | 7,819 and 7,853 | 1,254 | 0 | 1,162 |
+| u_ord_ab, u_ord_ba | 22,053 and 22,051 | 9,028 | 16 fakeregfile_64x64 | 5,280 and 5,282 |
 | u_npt_ab, u_npt_ba | 56,137 and 55,381 | 12,588 | 8 fakeram7_256x32, 4 fakeram7_256x256 | 11,977 |
 | u_tx_a, u_tx_b | 29,953 and 29,858 | 7,286 | 0 | 6,939 |
 | u_regs_a, u_regs_b | 22,480 and 22,406 | 5,273 | 0 | 5,270 |
@@ -194,8 +194,10 @@ each unit instance, including its submodules. The ASAP7 flops are counted in the
 | u_owed_a, u_owed_b | 37 | 9 | 0 | 9 |
 | bn_top | 281,349 | 73,412 | 56 | 63,788 |
 
-The generic cell counts of a unit change by a few hundred between runs of `make units`, also for
-a unit whose RTL did not change (u_xlat_b). The other 146 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
+The generic cell counts of u_xlat_b and u_npt differ by a few hundred from the previous
+measurement, although their RTL did not change, and the split of the ASAP7 flops between u_rx
+and u_xlat moves by about 50 between two runs of `make synth` on one RTL. Neither cause was looked
+into. The other 146 ASAP7 flops of the netlist sit outside the units: the top's synchronizers, the
 catches of resets and link downs, reset synchronizers and link-down registers, and flops that
 lost their names in synthesis.
 
@@ -268,9 +270,9 @@ laid out, and the top-level netlist misses hold before placement.
   proofs bounds neither the depth nor the order of its held reads. The runs that check the
   posted wait hold the bus master enable set, so the wait of a write that the read half drops
   for a clear enable is checked in simulation only (a_p_never_waits).
-- CI time: the last `.ci/run` used 7,036 CPU-seconds on eight cores with nothing else
-  running, so it needs about an hour on two cores of its own, twice its 30-minute aim. CI has
-  not been run on two cores.
+- CI time: the last `.ci/run` used 6,200 CPU-seconds on eight cores beside a layout run, so it
+  needs close to an hour on two cores of its own, about twice its 30-minute aim. CI has not been
+  run on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
   under its write enable, and a four-state simulator can hold such a flop unknown through
