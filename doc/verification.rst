@@ -1716,10 +1716,10 @@ dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs pas
                                                           64 of simulation to the first failure for m55
 dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123 CPU-seconds as printed
                     present RTL
-dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 23 in the last CI run
+dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 21 in the last CI run
                                                           with the unmutated builds in ccache
-dv/mutants/run.sh   m60 and m61, each alone, on the       2 killed, 79 and 80 CPU-seconds as printed
-                    present RTL
+dv/mutants/run.sh   m60 and m61, each alone, on the       2 killed, 79 and 80 CPU-seconds as printed, 30 and 106
+                    present RTL                           in the last CI run
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
 =================== ===================================== ==========================================================
