@@ -1263,7 +1263,10 @@ in x's receive and translation stages at the down, are discarded without a
 completion when they reach the head of their queue. If ``y_clk`` was stopped
 through x's down, this includes the requests that x took after its link
 returned and before ``y_clk`` ran again, which then end at their requester's
-completion timeout.
+completion timeout. A request that x takes after its link has returned but
+before its down state has crossed, which only a down shorter than Requirements
+on the controller allows, is either answered or discarded without a
+completion.
 Reads and internal register reads of x that have already left the queue and
 wait in y's transmit unit are discarded there, so neither they nor their
 answers reach y's link or x. The tag of a discarded read is quarantined as

@@ -804,10 +804,10 @@ return.
 
 A read that x takes after the return of a short down can still come before
 x's down state has crossed into y's domain, at the second edge of y's clock
-after x's first down cycle (Link-down containment). Orphaned reads discards
-every request that has not left y's port by then, so the tests time both
-clocks' edges and accept such a read either answered exactly or discarded
-without a completion. Every read taken after the crossing must be answered.
+after x's first down cycle (Link-down containment). Orphaned reads lets such
+a read be answered or discarded without a completion, so the tests time both
+clocks' edges and accept either outcome, an answer only if it is exact. Every
+read taken after the crossing must be answered.
 
 short_down_seen waits until a BAR2 read of x of 64, 128 or 192 bytes has left
 y, then takes x's link down for 1 to 4 cycles, 20 to 42 cycles later. Y's

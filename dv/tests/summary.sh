@@ -26,15 +26,16 @@ for file in "$@"; do
   run=$(basename "$file" .result)
   while read -r verdict config test rest; do
     listed=0
-    [ -n "${known[$test]+x}" ] && listed=1
-    [ -n "${known[$config/$test]+x}" ] && listed=1
-    [ -n "${known[$config/$run/$test]+x}" ] && listed=1
+    key=
+    for name in "$test" "$config/$test" "$config/$run/$test"; do
+      [ -n "${known[$name]+x}" ] && { listed=1; key=$name; }
+    done
     case "$verdict" in
       PASSED)
-        if [ $listed -eq 1 ]; then fixed+=("$config/$run/$test"); else passed=$((passed + 1)); fi ;;
+        if [ $listed -eq 1 ]; then fixed+=("$key"); else passed=$((passed + 1)); fi ;;
       FAILED)
         if [ $listed -eq 1 ]; then
-          known_failed+=("$config/$run/$test")
+          known_failed+=("$key")
         else
           echo "FAILED $config $test $rest"
           failed=$((failed + 1))
