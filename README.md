@@ -241,6 +241,7 @@ laid out, and the top-level netlist misses hold before placement.
   took after its link came back, as Orphaned reads states. They end at their
   requester's completion timeout. Telling them apart needs the link-down count of their
   admission, which wraps after four downs.
+  No test takes such a read, so this discard is not shown in a test.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
