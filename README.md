@@ -236,12 +236,11 @@ laid out, and the top-level netlist misses hold before placement.
   first edges after `y_clk` returns is dropped in x's domain by the link-down count it carries,
   which wraps after four downs. If x's link went down a multiple of four times while `y_clk` was
   stopped, such a completion can still reach x. Found by reading the RTL, not shown in a test.
-- Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a down
-  of x, y discards on its return every request of x still queued toward y, also those that x
-  took after its link came back, as Orphaned reads states. They end at their
-  requester's completion timeout. Telling them apart needs the link-down count of their
-  admission, which wraps after four downs.
-  No test takes such a read, so this discard is not shown in a test.
+- Reads taken after a down while the other clock is stopped: if `y_clk` is stopped through a
+  down of x, y discards on its return every request of x still queued toward y, also those that
+  x took after its link came back, as Orphaned reads states. They end at their requester's
+  completion timeout. Telling them apart needs the link-down count of their admission, which
+  wraps after four downs. No test takes such a read, so this discard is not shown in a test.
 - A request that x's controller presents while x's link is down is taken by bn_rx. The
   specification does not say what happens to it. It is discarded when it reaches the head of the
   queue toward y while x's down state is still high in y's clock, which is the case for all but
