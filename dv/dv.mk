@@ -273,10 +273,13 @@ DV_RUNS_reduced += stopdown:161:$(DV_STOPDOWN_TESTS)
 DV_ARGS_reduced_stopdown := $(addprefix +,$(DV_REDUCED_DEPTHS))
 
 # Every down of a side reaches the other side: a read outstanding on the other side's link
-# across downs of 1 to 4 cycles, and four downs in a row with reads outstanding, queued and
-# taken between them. The default build runs them with the clocks equal, 0.5% apart and at
-# 455 and 360 MHz both ways, the small build with the clocks apart.
-DV_DOWNS_TESTS := short_down_seen+downs_in_row
+# across downs of 1 cycle and of 2 to 4 cycles, and four downs in a row with reads outstanding,
+# queued and taken between them, in rows of long and mixed downs and in a row of downs of 1 to
+# 3 cycles. The default build runs them with the clocks equal, 0.5% apart and at 455 and
+# 360 MHz both ways, the small build with the clocks apart. short_down_one runs first, so its
+# rounds with x B keep the times, and so the clock phases at the down, that they had at the
+# start of short_down_seen.
+DV_DOWNS_TESTS := short_down_one+short_down_seen+downs_in_row+downs_in_row_short
 DV_RUNS_default += downs:161:$(DV_DOWNS_TESTS) downs_skew:162:$(DV_DOWNS_TESTS) \
   downs_fast_a:163:$(DV_DOWNS_TESTS) downs_fast_b:164:$(DV_DOWNS_TESTS)
 DV_RUNS_small += downs_skew:162:$(DV_DOWNS_TESTS)

@@ -168,7 +168,9 @@ class bn_tests #(
       "down_peer_stopped": test_down_peer_stopped();
       "down_cut_posted": test_down_cut_posted();
       "short_down_seen": test_short_down_seen();
+      "short_down_one": test_short_down_one();
       "downs_in_row": test_downs_in_row();
+      "downs_in_row_short": test_downs_in_row_short();
       "orphan_read", "orphan_bme", "orphan_peer", "orphan_return": run_orphan(name);
       "stopdown_cpl": test_stopdown_cpl();
       "stopdown_owed": test_stopdown_owed();

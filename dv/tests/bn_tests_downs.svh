@@ -8,7 +8,6 @@
   real downs_phase;
   int unsigned downs_y_first;
   int unsigned downs_msix_base;
-  int unsigned downs_rounds;
 
   // Edge times of both sides in the round and the first down edge of each down of x
   realtime downs_x_time[$];
@@ -64,7 +63,6 @@
     orphan_setup();
     for (int s = 0; s < 2; s++) env.reg_write(s, REG_COALESCE, 0);
     env.drain(4000);
-    downs_rounds = 0;
   endtask
 
   // Clear the error counters, turn side y's completer off and start the watch
@@ -115,7 +113,6 @@
     join_none
     orphan_step();
     orphan_zero = orphan_cycle + ORPHAN_IDLE;
-    downs_rounds++;
   endtask
 
   // A BAR2 read of side x with a chosen requester tag
@@ -307,18 +304,29 @@
   // crossed into y may be discarded instead. With held set, a second read taken before the
   // down waits behind y's held NP credits and must never leave y.
   task test_short_down_seen();
+    short_down_rounds(2, 4);
+  endtask
+
+  // The one-cycle rounds of short_down_seen
+  task test_short_down_one();
+    short_down_rounds(1, 1);
+  endtask
+
+  // Run the rounds of the given lengths. Each round keeps its place in the sweep of lengths 1
+  // to 4, which sets its read size and down cycle, whichever lengths run.
+  task short_down_rounds(int unsigned shortest, int unsigned longest);
     downs_setup();
     for (int x = 1; x >= 0; x--) begin
-      for (int unsigned length = 1; length <= 4; length++) begin
-        for (int unsigned k = 0; k < 4; k++) short_down_round(x, length, k[0], k[1]);
+      for (int unsigned length = shortest; length <= longest; length++) begin
+        for (int unsigned k = 0; k < 4; k++)
+          short_down_round(x, length, k[0], k[1], 16 * (1 - x) + 4 * (length - 1) + k);
       end
     end
     orphan_finish();
   endtask
 
-  task short_down_round(int x, int unsigned length, bit later, bit held);
+  task short_down_round(int x, int unsigned length, bit later, bit held, int unsigned round);
     int y;
-    int unsigned round;
     int unsigned size;
     int unsigned again_size;
     int left_at;
@@ -347,7 +355,6 @@
     string order;
     string second;
     y = 1 - x;
-    round = downs_rounds;
     size = 64 * (1 + round % 3);
     again_size = size + 32;
     order = "before";
@@ -444,7 +451,21 @@
   // and in the gaps. None of them may be answered, and reads taken after the last down has
   // crossed into y must be answered as usual.
   task test_downs_in_row();
+    int rows[$] = '{0, 1, 3};
+    downs_row_rounds(rows);
+  endtask
+
+  // The row of downs_in_row whose downs all last 1 to 3 cycles
+  task test_downs_in_row_short();
+    int rows[$] = '{2};
+    downs_row_rounds(rows);
+  endtask
+
+  // Run the given rows of the table both ways. Each round keeps the number of its row and
+  // side, which sets its addresses, whichever rows run.
+  task downs_row_rounds(int rows[$]);
     int bound;
+    int r;
     int lengths[4][4];
     int gaps[4][4];
     bit posted[4] = '{1'b0, 1'b1, 1'b1, 1'b0};
@@ -457,22 +478,23 @@
                 '{1, 3, 2, 1}, '{bound, 1, bound, 3}};
     gaps = '{'{5, 20, 12, 8}, '{17, 5, 9, 20}, '{5, 11, 20, 6}, '{6, 5, 14, 5}};
     for (int x = 1; x >= 0; x--) begin
-      for (int r = 0; r < 4; r++) begin
+      foreach (rows[i]) begin
+        r = rows[i];
         round_lengths.delete();
         round_gaps.delete();
         for (int k = 0; k < 4; k++) begin
           round_lengths.push_back(lengths[r][k]);
           round_gaps.push_back(gaps[r][k]);
         end
-        downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r]);
+        downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r], 4 * (1 - x) + r);
       end
     end
     orphan_finish();
   endtask
 
-  task downs_row_round(int x, int lengths[$], int gaps[$], bit posted, int first_offset);
+  task downs_row_round(int x, int lengths[$], int gaps[$], bit posted, int first_offset,
+                       int unsigned round);
     int y;
-    int unsigned round;
     int unsigned base;
     int downs[$];
     int ups[$];
@@ -497,7 +519,6 @@
     string queued;
     string gap_name;
     y = 1 - x;
-    round = downs_rounds;
     base = 32'hd_0000 + 32'h800 * round;
     plan = "";
     foreach (lengths[k]) plan = {plan, $sformatf(" %0d (L0 %0d)", lengths[k], gaps[k])};
