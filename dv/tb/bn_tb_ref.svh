@@ -181,9 +181,6 @@ class bn_ref_model;
   // Bridge tags at the egress side whose requester went away
   bit orphaned[2][int unsigned];
 
-  // Downs of the other side that each side must act on, counted also while its clock is stopped
-  int unsigned peer_downs[2];
-
   function new(int unsigned segs, int unsigned rids, int unsigned tags,
                logic [23:0] timeout_reset = CPL_TIMEOUT_RESET_DEFAULT);
     num_segs = segs;
@@ -193,18 +190,16 @@ class bn_ref_model;
     side[1] = new(timeout_reset);
     p_count[0] = 0;
     p_count[1] = 0;
-    peer_downs = '{0, 0};
   endfunction
 
   // Orphan every read of x's hosts outstanding on y's link at a down of x. Side y acts on
   // every down of x, also one that starts and ends while y's clock is stopped, once that
-  // clock runs again, and raises its link event for it.
+  // clock runs again.
   function void peer_down(int x);
     int y;
     y = 1 - x;
     foreach (read_by_tag[y][tag]) orphaned[y][tag] = 1'b1;
     read_by_tag[y].delete();
-    peer_downs[y]++;
   endfunction
 
   // Quarantine of the tags of direction xy, which refuses BAR2 and BAR4 reads from x. It

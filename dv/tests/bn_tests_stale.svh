@@ -36,7 +36,6 @@
     #0.1;
     env.ctrl[y].vif.clk_run = 1'b0;
     stopdown_edges = env.ctrl[y].cycle;
-    stopdown_downs_due = env.model.peer_downs[y];
     say($sformatf("side %s clock stopped in cycle %0d of side %s", orphan_name(y),
                   orphan_cycle - orphan_zero, orphan_name(orphan_x)));
   endtask

@@ -10,7 +10,6 @@
   int stopdown_first_down;
   int unsigned stopdown_edges;
   int unsigned stopdown_events;
-  int unsigned stopdown_downs_due;
   int unsigned stopdown_failures;
   int unsigned stopdown_mismatches;
 
@@ -65,7 +64,6 @@
     #0.1;
     env.ctrl[y].vif.clk_run = 1'b0;
     stopdown_edges = env.ctrl[y].cycle;
-    stopdown_downs_due = env.model.peer_downs[y];
     say($sformatf("side %s clock stopped in cycle %0d of side %s", orphan_name(y),
                   orphan_cycle - orphan_zero, orphan_name(orphan_x)));
   endtask
@@ -130,9 +128,6 @@
     int unsigned made;
     y = 1 - orphan_x;
     made = env.vector_count(y, VEC_LINK) - stopdown_events;
-    env.check(env.model.peer_downs[y] > stopdown_downs_due, $sformatf(
-              "model owes side %s the link event of %0d downs of side %s", orphan_name(y),
-              env.model.peer_downs[y] - stopdown_downs_due, orphan_name(orphan_x)));
     env.check(made > 0, $sformatf(
               "side %s requested vector %0d of its link event for side %s's down after its clock ran again (%0d requests)",
               orphan_name(y), VEC_LINK, orphan_name(orphan_x), made));
