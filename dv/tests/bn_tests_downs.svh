@@ -9,10 +9,12 @@
   int unsigned downs_y_first;
   int unsigned downs_msix_base;
 
-  // Edge times of both sides in the round and the first down edge of each down of x
+  // Edge times of both sides in the round, and the time of the first down edge of each down
+  // of x with y's cycle count then
   realtime downs_x_time[$];
   realtime downs_y_time[$];
   realtime downs_down_time[$];
+  int unsigned downs_down_y[$];
 
   // Count side x's edges beside the orphan watch and log every change of its link state
   task downs_watch_x(int x, int unsigned gen);
@@ -27,7 +29,10 @@
       last = env.ctrl[x].vif.link_state;
       downs_change_at.push_back(downs_cycle);
       downs_change_to.push_back(last);
-      if (last == LINK_DOWN) downs_down_time.push_back($realtime);
+      if (last == LINK_DOWN) begin
+        downs_down_time.push_back($realtime);
+        downs_down_y.push_back(env.ctrl[1-x].cycle);
+      end
       if (last == LINK_DOWN && downs_seen_at < 0) begin
         downs_seen_at = $realtime;
         downs_y_first = env.ctrl[1-x].cycle;
@@ -102,6 +107,7 @@
     downs_x_time.delete();
     downs_y_time.delete();
     downs_down_time.delete();
+    downs_down_y.delete();
     downs_seen_at = -1;
     downs_phase = -1;
     downs_y_first = 32'hffff_ffff;
@@ -260,11 +266,18 @@
                                            orphan_name(orphan_x), orphan_x_err));
   endfunction
 
-  // Link events of side y: none in the round before x's first down, one or more after it
-  function void downs_check_event();
+  // Link events of side y: none in the round before x's first down and one or more after it.
+  // Every down of x that lasts the local containment bound must also raise one or more
+  // before x's next down, counted in y's cycles from x's first down cycle.
+  function void downs_check_event(int downs[$], int ups[$]);
     int y;
     int unsigned early;
     int unsigned late;
+    int unsigned count;
+    int unsigned first;
+    int unsigned last;
+    int unsigned cycle;
+    int length;
     y = 1 - orphan_x;
     early = 0;
     late = 0;
@@ -277,6 +290,27 @@
                                     orphan_name(y), early));
     env.check(late >= 1, $sformatf("side %s raised %0d link events for the downs of side %s",
                                     orphan_name(y), late, orphan_name(orphan_x)));
+
+    // Count the events of each long down up to the next
+    foreach (downs[k]) begin
+      length = ups[k] - downs[k];
+      if (length < int'(orphan_bound())) continue;
+      if (k >= downs_down_y.size()) begin
+        env.check(1'b0, $sformatf("down %0d of side %s seen to count its link events", k,
+                                  orphan_name(orphan_x)));
+        continue;
+      end
+      first = downs_down_y[k];
+      last = k + 1 < downs_down_y.size() ? downs_down_y[k+1] : 32'hffff_ffff;
+      count = 0;
+      for (int i = downs_msix_base; i < env.ctrl[y].msix_log.size(); i++) begin
+        cycle = env.ctrl[y].msix_log[i].cycle;
+        if (env.ctrl[y].msix_log[i].vector == VEC_LINK && cycle >= first && cycle < last) count++;
+      end
+      env.check(count >= 1, $sformatf(
+                "side %s raised %0d link events for down %0d of side %s, %0d cycles long, before the next",
+                orphan_name(y), count, k, orphan_name(orphan_x), length));
+    end
   endfunction
 
   // Side y's STATUS reads the link it has now and side x as up
@@ -440,7 +474,7 @@
     env.check(env.sb.pending() == 0, $sformatf(
               "the new read got its own %0d completions as predicted (%0d expectations open)",
               expected_cpls, env.sb.pending()));
-    downs_check_event();
+    downs_check_event(downs, ups);
     downs_check_status();
     orphan_close();
   endtask
@@ -655,7 +689,7 @@
     env.check(env.sb.pending() == 0, $sformatf(
               "the reads after the last return were answered as predicted (%0d expectations open)",
               env.sb.pending()));
-    downs_check_event();
+    downs_check_event(downs, ups);
     downs_check_status();
     orphan_close();
   endtask
