@@ -76,9 +76,10 @@ class bn_owed_mon #(
   int unsigned since_peer_reset[2];
 
   // Edges of the other clock still to come before side x's latest down has crossed into its
-  // domain. A read toward the other side taken before then can be discarded with the reads
-  // taken before the down.
+  // domain, counted from x's first down cycle. A read toward the other side taken before then
+  // can be discarded with the reads taken before the down.
   int unsigned crossing_left[2];
+  bit was_down[2];
 
   // Counts per side, and their values at the start of the test
   int unsigned samples[2];
@@ -104,6 +105,7 @@ class bn_owed_mon #(
       peer_reset[s] = 1'b0;
       since_peer_reset[s] = PEER_RESET_WINDOW;
       crossing_left[s] = 0;
+      was_down[s] = 1'b0;
       samples[s] = 0;
       permitted[s] = 0;
       tracked[s] = 0;
@@ -305,11 +307,13 @@ class bn_owed_mon #(
     end
 
     // Hold the reads to the rule only once answered while the link is down, because the
-    // completions toward a down side are discarded
+    // completions toward a down side are discarded. The down crosses at the second edge of
+    // the other clock after x's first down cycle, so only the change into down starts the count.
     if (vif[x].link_state == LINK_DOWN) begin
       make_uncertain(x, 1'b0);
-      crossing_left[x] = 2;
+      if (!was_down[x]) crossing_left[x] = 2;
     end
+    was_down[x] = vif[x].link_state == LINK_DOWN;
 
     // Do the same for the reads toward the other side when it is reset, which loses them
     if (peer_reset[x] || !vif[y].rst_n || vif[y].rst) begin
