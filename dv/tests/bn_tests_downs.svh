@@ -609,11 +609,14 @@
       orphan_link(LINK_DOWN, downs[k]);
       if (k == 0) downs_orphan_held(y);
 
-      // Read side y's STATUS inside a long first down
+      // Read side y's STATUS inside a long first down, and wait for its answer there
       if (k == 0 && lengths[k] >= 40) begin
         orphan_until(downs[k] + 10);
         pred = env.reg_read(y, REG_STATUS);
-        env.check(pred.out.payload[0][2], "model expects STATUS.PEER_DOWN set inside the down");
+        while (waiting(pred) && orphan_cycle < ups[k] - 3) orphan_step();
+        env.check(!waiting(pred) && env.last_reg_value(y) [2] == 1'b1, $sformatf(
+                  "STATUS.PEER_DOWN of side %s reads 1 inside the down (STATUS %08x, checked in cycle %0d)",
+                  orphan_name(y), env.last_reg_value(y), orphan_cycle - orphan_zero));
       end
       if (k == 1 && lengths[k] >= 4) begin
         orphan_until(downs[k] + 1);
