@@ -164,16 +164,6 @@
       env.model.read_by_tag[y].delete(int'(hdr_req_tag(request.hdr)));
   endfunction
 
-  // Take the tags of the reads held at side y as orphaned, as y does once x's down has crossed
-  function void downs_orphan_held(int y);
-    int unsigned tag;
-    foreach (env.held_reads[y][i]) begin
-      tag = int'(hdr_req_tag(env.held_reads[y][i].hdr));
-      env.model.orphaned[y][tag] = 1'b1;
-      env.model.read_by_tag[y].delete(tag);
-    end
-  endfunction
-
   // Wait for side y's completer to hold the given number of reads
   task downs_await_held(int y, int unsigned count);
     int unsigned waited;
@@ -313,15 +303,9 @@
     end
   endfunction
 
-  // Side y's STATUS reads the link it has now and side x as up
+  // Side y's STATUS reads side x as up, and the error checks of the orphan tests
   task downs_check_status();
-    int y;
-    y = 1 - orphan_x;
-    void'(env.reg_read(y, REG_STATUS));
-    settle(y, 2000);
-    env.check(env.last_reg_value(y) [2] == 1'b0, $sformatf(
-              "STATUS.PEER_DOWN of side %s clear after the return (STATUS %08x)", orphan_name(y),
-              env.last_reg_value(y)));
+    orphan_check_peer_up(1 - orphan_x);
     orphan_check_status();
   endtask
 
@@ -418,7 +402,7 @@
     down_at = left_at + 20 + int'((7 * round) % 23);
     up_at = down_at + int'(length);
     orphan_link(LINK_DOWN, down_at);
-    downs_orphan_held(y);
+    env.model.peer_down(x);
     orphan_link(LINK_L0, up_at);
 
     // Take the new read with the old tag in the first or second cycle after the return, or
@@ -607,7 +591,7 @@
 
     foreach (lengths[k]) begin
       orphan_link(LINK_DOWN, downs[k]);
-      if (k == 0) downs_orphan_held(y);
+      if (k == 0) env.model.peer_down(x);
 
       // Read side y's STATUS inside a long first down, and wait for its answer there
       if (k == 0 && lengths[k] >= 40) begin

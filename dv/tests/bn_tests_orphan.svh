@@ -178,20 +178,23 @@
                                         cycle - orphan_zero));
   endfunction
 
-  // A 2-dword read with a 4DW header, addressed above 4 GB into side x's BAR2 window
-  function bn_tlp orphan_read_tlp(int x, int unsigned offset);
+  // A read with a 4DW header, addressed above 4 GB into side x's BAR2 window, of 2 dwords
+  // and with a new requester tag of x unless given others
+  function bn_tlp orphan_read_tlp(int x, int unsigned offset, int unsigned size = 8, int tag = -1);
     bn_tlp tlp;
     tlp = new();
-    tlp.make_request(1'b0, 64'h0000_0004_0000_0000 + BAR2 + off(offset), 8, env_t::SHARED_RID,
-                     env.take_tag(x), BAR_2);
+    tlp.make_request(1'b0, 64'h0000_0004_0000_0000 + BAR2 + off(offset), size, env_t::SHARED_RID,
+                     tag < 0 ? env.take_tag(x) : 10'(tag), BAR_2);
     return tlp;
   endfunction
 
-  function bn_tlp orphan_peer_tlp(int x, int unsigned index);
+  // A read of side x from PEER_SPAD[index] on, of one dword and with a new requester tag of x
+  // unless given others
+  function bn_tlp orphan_peer_tlp(int x, int unsigned index, int unsigned size = 4, int tag = -1);
     bn_tlp tlp;
     tlp = new();
-    tlp.make_request(1'b0, BAR0 + off(int'(REG_PEER_SPAD) + 4 * index), 4, env_t::SHARED_RID,
-                     env.take_tag(x), BAR_0);
+    tlp.make_request(1'b0, BAR0 + off(int'(REG_PEER_SPAD) + 4 * index), size, env_t::SHARED_RID,
+                     tag < 0 ? env.take_tag(x) : 10'(tag), BAR_0);
     return tlp;
   endfunction
 
@@ -336,6 +339,15 @@
     env.check(env.ctrl[x].msix_log.size() == orphan_msix, $sformatf(
               "no MSI-X request at side %s (%0d made)", orphan_name(x),
               env.ctrl[x].msix_log.size() - orphan_msix));
+  endtask
+
+  // Side y's STATUS reads PEER_DOWN clear with x's link in L0
+  task orphan_check_peer_up(int y);
+    void'(env.reg_read(y, REG_STATUS));
+    settle(y, 2000);
+    env.check(env.last_reg_value(y) [2] == 1'b0, $sformatf(
+              "STATUS.PEER_DOWN of side %s reads 0 with side %s in L0 (STATUS %08x)", orphan_name(y),
+              orphan_name(1 - y), env.last_reg_value(y)));
   endtask
 
   // A read taken by side x after the round is answered in full

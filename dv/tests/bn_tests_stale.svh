@@ -13,33 +13,6 @@
   // Stop points of the rounds at which an answer left x before its down
   string stale_early_at;
 
-  function bn_tlp stale_peer_tlp(int unsigned index, int unsigned dwords, logic [9:0] tag);
-    bn_tlp tlp;
-    tlp = new();
-    tlp.make_request(1'b0, BAR0 + off(int'(REG_PEER_SPAD) + 4 * index), 4 * dwords,
-                     env_t::SHARED_RID, tag, BAR_0);
-    return tlp;
-  endfunction
-
-  // A 64-byte BAR2 read of side x with a 4DW header, answered by one completion
-  function bn_tlp stale_read(int x, int unsigned offset, logic [9:0] tag);
-    bn_tlp tlp;
-    tlp = new();
-    tlp.make_request(1'b0, 64'h0000_0004_0000_0000 + BAR2 + off(offset), 64, env_t::SHARED_RID,
-                     tag, BAR_2);
-    return tlp;
-  endfunction
-
-  // Stop side y's clock low after the given number of its edges from now
-  task stale_stop(int y, int unsigned edges);
-    repeat (edges) @(posedge env.ctrl[y].vif.clk);
-    #0.1;
-    env.ctrl[y].vif.clk_run = 1'b0;
-    stopdown_edges = env.ctrl[y].cycle;
-    say($sformatf("side %s clock stopped in cycle %0d of side %s", orphan_name(y),
-                  orphan_cycle - orphan_zero, orphan_name(orphan_x)));
-  endtask
-
   // Completions at x's Cpl port in the round. Only the given read may be answered, once at
   // most, and only by a completion whose first beat was taken before x's first down cycle.
   function void stale_check_answers(bn_tlp request, string what, int unsigned stop);
@@ -105,7 +78,7 @@
                   name, orphan_name(x), orphan_name(y)));
     stale_set_spads(x, 99);
     stopdown_begin(x, name, 1'b0);
-    read = stale_peer_tlp(1, 1, env.take_tag(x));
+    read = orphan_peer_tlp(x, 1);
     orphan_present(read, orphan_zero, 1'b1);
 
     // Count side y's edges from the take to the answer at x's port
@@ -147,8 +120,8 @@
 
     // Predict the answer as optional, because it may leave x before the down
     tag = env.take_tag(x);
-    read = stale_peer_tlp(1, 1, tag);
-    again = stale_peer_tlp(2, 2, tag);
+    read = orphan_peer_tlp(x, 1, 4, tag);
+    again = orphan_peer_tlp(x, 2, 8, tag);
     pred = env.predict(x, read);
     env.check(pred.route == ROUTE_INT, "PEER_SPAD[1] read is an internal read at ingress");
     pred.optional = 1'b1;
@@ -158,7 +131,7 @@
     // Stop y, take x down and back, then run y again
     orphan_until(orphan_zero);
     taken_edge = env.ctrl[y].cycle;
-    stale_stop(y, stop);
+    stopdown_stop(y, stop);
     env.check(stopdown_edges == taken_edge + stop, $sformatf(
               "side %s stopped %0d of its edges after the take (%0d expected)", orphan_name(y),
               stopdown_edges - taken_edge, stop));
@@ -258,7 +231,7 @@
     say($sformatf("round %s: side %s read answered by side %s's partner with side %s's clock running",
                   name, orphan_name(x), orphan_name(y), orphan_name(y)));
     stopdown_begin(x, name, 1'b0);
-    read = stale_read(x, 32'hf_2000 + 2048 * x, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'hf_2000 + 2048 * x, 64);
     stale_cpl_return(x, read, 1'b0, taken_edge);
 
     // Count side y's edges from the take at y to the completion at x's port
@@ -292,12 +265,12 @@
                   name, orphan_name(x), orphan_name(y), orphan_name(y), stop, orphan_name(x)));
     stopdown_begin(x, name, 1'b0);
     tag = env.take_tag(x);
-    read = stale_read(x, 32'hf_0000 + 2048 * x + 64 * stop, tag);
-    again = stale_read(x, 32'hf_1000 + 2048 * x + 64 * stop, tag);
+    read = orphan_read_tlp(x, 32'hf_0000 + 2048 * x + 64 * stop, 64, tag);
+    again = orphan_read_tlp(x, 32'hf_1000 + 2048 * x + 64 * stop, 64, tag);
     stale_cpl_return(x, read, 1'b1, taken_edge);
 
     // Stop y, take x down and back, then run y again
-    stale_stop(y, stop);
+    stopdown_stop(y, stop);
     env.check(stopdown_edges == taken_edge + stop, $sformatf(
               "side %s stopped %0d edges after the completion's take (%0d expected)",
               orphan_name(y), stopdown_edges - taken_edge, stop));
@@ -351,7 +324,7 @@
 
     // Hold the read at y's completer, whose answer is lost with y's link
     env.completer_on[y] = 1'b0;
-    read = stopdown_read(x, 32'hc_8000 + 2048 * x + 64 * k, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'hc_8000 + 2048 * x + 64 * k);
     np_before = env.ctrl[y].tx_first[CLS_NP];
     orphan_present(read, orphan_zero, 1'b1);
     wait_tx(y, CLS_NP, np_before + 1);

@@ -49,18 +49,9 @@
     join_none
   endtask
 
-  // A 2-dword BAR2 read of side x with a 4DW header and the given requester tag
-  function bn_tlp stopdown_read(int x, int unsigned offset, logic [9:0] tag);
-    bn_tlp tlp;
-    tlp = new();
-    tlp.make_request(1'b0, 64'h0000_0004_0000_0000 + BAR2 + off(offset), 8, env_t::SHARED_RID, tag,
-                     BAR_2);
-    return tlp;
-  endfunction
-
-  // Stop side y's clock low just after one of its edges
-  task stopdown_stop(int y);
-    @(posedge env.ctrl[y].vif.clk);
+  // Stop side y's clock low just after the given number of its edges from now
+  task stopdown_stop(int y, int unsigned edges = 1);
+    repeat (edges) @(posedge env.ctrl[y].vif.clk);
     #0.1;
     env.ctrl[y].vif.clk_run = 1'b0;
     stopdown_edges = env.ctrl[y].cycle;
@@ -145,11 +136,7 @@
     orphan_counter(x, REG_CNT_TIMEOUT, "CNT_TIMEOUT");
     orphan_counter(y, REG_CNT_TIMEOUT, "CNT_TIMEOUT");
     orphan_counter(y, REG_CNT_UNEXP_CPL, "CNT_UNEXP_CPL");
-    void'(env.reg_read(y, REG_STATUS));
-    settle(y, 2000);
-    env.check(env.last_reg_value(y) [2] == 1'b0, $sformatf(
-              "STATUS.PEER_DOWN of side %s reads 0 with side %s in L0", orphan_name(y),
-              orphan_name(x)));
+    orphan_check_peer_up(y);
   endtask
 
   // Answer side y's held reads in full, as its completer would have
@@ -247,8 +234,8 @@
     // Hold the read at y's completer and stop y 20 cycles after it left
     env.completer_on[y] = 1'b0;
     tag = env.take_tag(x);
-    read = stopdown_read(x, 32'hb_0000 + 256 * x + 64 * reuse_first, tag);
-    again = stopdown_read(x, 32'hb_1000 + 256 * x + 64 * reuse_first, tag);
+    read = orphan_read_tlp(x, 32'hb_0000 + 256 * x + 64 * reuse_first, 8, tag);
+    again = orphan_read_tlp(x, 32'hb_1000 + 256 * x + 64 * reuse_first, 8, tag);
     np_before = env.ctrl[y].tx_first[CLS_NP];
     orphan_present(read, orphan_zero, 1'b1);
     wait_tx(y, CLS_NP, np_before + 1);
@@ -320,7 +307,7 @@
 
     // Hold the read at y's completer, whose answer is lost with y's link
     env.completer_on[y] = 1'b0;
-    read = stopdown_read(x, 32'hc_0000 + 256 * x + 64 * k, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'hc_0000 + 256 * x + 64 * k);
     np_before = env.ctrl[y].tx_first[CLS_NP];
     orphan_present(read, orphan_zero, 1'b1);
     wait_tx(y, CLS_NP, np_before + 1);
@@ -383,7 +370,7 @@
     say($sformatf("round %s: side %s read waits for side %s's credits, side %s stopped through %0d downs of side %s",
                   name, orphan_name(x), orphan_name(y), orphan_name(y), downs, orphan_name(x)));
     stopdown_begin(x, name, 1'b1);
-    read = stopdown_read(x, 32'he_0000 + 256 * x + 64 * downs, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'he_0000 + 256 * x + 64 * downs);
     orphan_unexpected(x, read, ROUTE_FWD, "read");
     orphan_present(read, orphan_zero, 1'b0);
 
