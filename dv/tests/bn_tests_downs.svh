@@ -485,7 +485,7 @@
     int bound;
     int r;
     int lengths[4][4];
-    int gaps[4][4];
+    int gaps[4][3];
     bit posted[4] = '{1'b0, 1'b1, 1'b1, 1'b0};
     int first_offset[4] = '{0, 2, 0, 1};
     int round_lengths[$];
@@ -494,16 +494,14 @@
     bound = int'(orphan_bound());
     lengths = '{'{bound, bound, bound, bound}, '{bound, bound + 3, bound, bound + 11},
                 '{1, 3, 2, 1}, '{bound, 1, bound, 3}};
-    gaps = '{'{5, 20, 12, 8}, '{17, 5, 9, 20}, '{5, 11, 20, 6}, '{6, 5, 14, 5}};
+    gaps = '{'{5, 20, 12}, '{17, 5, 9}, '{5, 11, 20}, '{6, 5, 14}};
     for (int x = 1; x >= 0; x--) begin
       foreach (rows[i]) begin
         r = rows[i];
         round_lengths.delete();
         round_gaps.delete();
-        for (int k = 0; k < 4; k++) begin
-          round_lengths.push_back(lengths[r][k]);
-          round_gaps.push_back(gaps[r][k]);
-        end
+        for (int k = 0; k < 4; k++) round_lengths.push_back(lengths[r][k]);
+        for (int k = 0; k < 3; k++) round_gaps.push_back(gaps[r][k]);
         downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r], 4 * (1 - x) + r);
       end
     end
@@ -539,7 +537,10 @@
     y = 1 - x;
     base = 32'hd_0000 + 32'h800 * round;
     plan = "";
-    foreach (lengths[k]) plan = {plan, $sformatf(" %0d (L0 %0d)", lengths[k], gaps[k])};
+    foreach (lengths[k]) begin
+      plan = {plan, $sformatf(" %0d", lengths[k])};
+      if (k < gaps.size()) plan = {plan, $sformatf(" (L0 %0d)", gaps[k])};
+    end
     queued = "reads queued alone";
     if (posted) queued = "a write held ahead of the queued reads";
     say($sformatf("round row x=%s: downs of%s cycles, %s, the first read after the return in cycle %0d after it",
