@@ -8,12 +8,13 @@
   real downs_phase;
   int unsigned downs_y_first;
   int unsigned downs_msix_base;
-  int unsigned downs_rounds;
 
-  // Edge times of both sides in the round and the first down edge of each down of x
+  // Edge times of both sides in the round, and the time of the first down edge of each down
+  // of x with y's cycle count then
   realtime downs_x_time[$];
   realtime downs_y_time[$];
   realtime downs_down_time[$];
+  int unsigned downs_down_y[$];
 
   // Count side x's edges beside the orphan watch and log every change of its link state
   task downs_watch_x(int x, int unsigned gen);
@@ -28,7 +29,10 @@
       last = env.ctrl[x].vif.link_state;
       downs_change_at.push_back(downs_cycle);
       downs_change_to.push_back(last);
-      if (last == LINK_DOWN) downs_down_time.push_back($realtime);
+      if (last == LINK_DOWN) begin
+        downs_down_time.push_back($realtime);
+        downs_down_y.push_back(env.ctrl[1-x].cycle);
+      end
       if (last == LINK_DOWN && downs_seen_at < 0) begin
         downs_seen_at = $realtime;
         downs_y_first = env.ctrl[1-x].cycle;
@@ -64,7 +68,6 @@
     orphan_setup();
     for (int s = 0; s < 2; s++) env.reg_write(s, REG_COALESCE, 0);
     env.drain(4000);
-    downs_rounds = 0;
   endtask
 
   // Clear the error counters, turn side y's completer off and start the watch
@@ -104,6 +107,7 @@
     downs_x_time.delete();
     downs_y_time.delete();
     downs_down_time.delete();
+    downs_down_y.delete();
     downs_seen_at = -1;
     downs_phase = -1;
     downs_y_first = 32'hffff_ffff;
@@ -115,7 +119,6 @@
     join_none
     orphan_step();
     orphan_zero = orphan_cycle + ORPHAN_IDLE;
-    downs_rounds++;
   endtask
 
   // A BAR2 read of side x with a chosen requester tag
@@ -159,16 +162,6 @@
     foreach (parts[i]) void'(env.send(y, parts[i]));
     if (!env.model.orphaned[y].exists(int'(hdr_req_tag(request.hdr))))
       env.model.read_by_tag[y].delete(int'(hdr_req_tag(request.hdr)));
-  endfunction
-
-  // Take the tags of the reads held at side y as orphaned, as y does once x's down has crossed
-  function void downs_orphan_held(int y);
-    int unsigned tag;
-    foreach (env.held_reads[y][i]) begin
-      tag = int'(hdr_req_tag(env.held_reads[y][i].hdr));
-      env.model.orphaned[y][tag] = 1'b1;
-      env.model.read_by_tag[y].delete(tag);
-    end
   endfunction
 
   // Wait for side y's completer to hold the given number of reads
@@ -263,11 +256,18 @@
                                            orphan_name(orphan_x), orphan_x_err));
   endfunction
 
-  // Link events of side y: none in the round before x's first down, one or more after it
-  function void downs_check_event();
+  // Link events of side y: none in the round before x's first down and one or more after it.
+  // Every down of x that lasts the local containment bound must also raise one or more
+  // before x's next down, counted in y's cycles from x's first down cycle.
+  function void downs_check_event(int downs[$], int ups[$]);
     int y;
     int unsigned early;
     int unsigned late;
+    int unsigned count;
+    int unsigned first;
+    int unsigned last;
+    int unsigned cycle;
+    int length;
     y = 1 - orphan_x;
     early = 0;
     late = 0;
@@ -280,17 +280,32 @@
                                     orphan_name(y), early));
     env.check(late >= 1, $sformatf("side %s raised %0d link events for the downs of side %s",
                                     orphan_name(y), late, orphan_name(orphan_x)));
+
+    // Count the events of each long down up to the next
+    foreach (downs[k]) begin
+      length = ups[k] - downs[k];
+      if (length < int'(orphan_bound())) continue;
+      if (k >= downs_down_y.size()) begin
+        env.check(1'b0, $sformatf("down %0d of side %s seen to count its link events", k,
+                                  orphan_name(orphan_x)));
+        continue;
+      end
+      first = downs_down_y[k];
+      last = k + 1 < downs_down_y.size() ? downs_down_y[k+1] : 32'hffff_ffff;
+      count = 0;
+      for (int i = downs_msix_base; i < env.ctrl[y].msix_log.size(); i++) begin
+        cycle = env.ctrl[y].msix_log[i].cycle;
+        if (env.ctrl[y].msix_log[i].vector == VEC_LINK && cycle >= first && cycle < last) count++;
+      end
+      env.check(count >= 1, $sformatf(
+                "side %s raised %0d link events for down %0d of side %s, %0d cycles long, before the next",
+                orphan_name(y), count, k, orphan_name(orphan_x), length));
+    end
   endfunction
 
-  // Side y's STATUS reads the link it has now and side x as up
+  // Side y's STATUS reads side x as up, and the error checks of the orphan tests
   task downs_check_status();
-    int y;
-    y = 1 - orphan_x;
-    void'(env.reg_read(y, REG_STATUS));
-    settle(y, 2000);
-    env.check(env.last_reg_value(y) [2] == 1'b0, $sformatf(
-              "STATUS.PEER_DOWN of side %s clear after the return (STATUS %08x)", orphan_name(y),
-              env.last_reg_value(y)));
+    orphan_check_peer_up(1 - orphan_x);
     orphan_check_status();
   endtask
 
@@ -307,18 +322,29 @@
   // crossed into y may be discarded instead. With held set, a second read taken before the
   // down waits behind y's held NP credits and must never leave y.
   task test_short_down_seen();
+    short_down_rounds(2, 4);
+  endtask
+
+  // The one-cycle rounds of short_down_seen
+  task test_short_down_one();
+    short_down_rounds(1, 1);
+  endtask
+
+  // Run the rounds of the given lengths. Each round keeps its place in the sweep of lengths 1
+  // to 4, which sets its read size and down cycle, whichever lengths run.
+  task short_down_rounds(int unsigned shortest, int unsigned longest);
     downs_setup();
     for (int x = 1; x >= 0; x--) begin
-      for (int unsigned length = 1; length <= 4; length++) begin
-        for (int unsigned k = 0; k < 4; k++) short_down_round(x, length, k[0], k[1]);
+      for (int unsigned length = shortest; length <= longest; length++) begin
+        for (int unsigned k = 0; k < 4; k++)
+          short_down_round(x, length, k[0], k[1], 16 * (1 - x) + 4 * (length - 1) + k);
       end
     end
     orphan_finish();
   endtask
 
-  task short_down_round(int x, int unsigned length, bit later, bit held);
+  task short_down_round(int x, int unsigned length, bit later, bit held, int unsigned round);
     int y;
-    int unsigned round;
     int unsigned size;
     int unsigned again_size;
     int left_at;
@@ -347,7 +373,6 @@
     string order;
     string second;
     y = 1 - x;
-    round = downs_rounds;
     size = 64 * (1 + round % 3);
     again_size = size + 32;
     order = "before";
@@ -377,7 +402,7 @@
     down_at = left_at + 20 + int'((7 * round) % 23);
     up_at = down_at + int'(length);
     orphan_link(LINK_DOWN, down_at);
-    downs_orphan_held(y);
+    env.model.peer_down(x);
     orphan_link(LINK_L0, up_at);
 
     // Take the new read with the old tag in the first or second cycle after the return, or
@@ -433,7 +458,7 @@
     env.check(env.sb.pending() == 0, $sformatf(
               "the new read got its own %0d completions as predicted (%0d expectations open)",
               expected_cpls, env.sb.pending()));
-    downs_check_event();
+    downs_check_event(downs, ups);
     downs_check_status();
     orphan_close();
   endtask
@@ -444,9 +469,23 @@
   // and in the gaps. None of them may be answered, and reads taken after the last down has
   // crossed into y must be answered as usual.
   task test_downs_in_row();
+    int rows[$] = '{0, 1, 3};
+    downs_row_rounds(rows);
+  endtask
+
+  // The row of downs_in_row whose downs all last 1 to 3 cycles
+  task test_downs_in_row_short();
+    int rows[$] = '{2};
+    downs_row_rounds(rows);
+  endtask
+
+  // Run the given rows of the table both ways. Each round keeps the number of its row and
+  // side, which sets its addresses, whichever rows run.
+  task downs_row_rounds(int rows[$]);
     int bound;
+    int r;
     int lengths[4][4];
-    int gaps[4][4];
+    int gaps[4][3];
     bit posted[4] = '{1'b0, 1'b1, 1'b1, 1'b0};
     int first_offset[4] = '{0, 2, 0, 1};
     int round_lengths[$];
@@ -455,24 +494,23 @@
     bound = int'(orphan_bound());
     lengths = '{'{bound, bound, bound, bound}, '{bound, bound + 3, bound, bound + 11},
                 '{1, 3, 2, 1}, '{bound, 1, bound, 3}};
-    gaps = '{'{5, 20, 12, 8}, '{17, 5, 9, 20}, '{5, 11, 20, 6}, '{6, 5, 14, 5}};
+    gaps = '{'{5, 20, 12}, '{17, 5, 9}, '{5, 11, 20}, '{6, 5, 14}};
     for (int x = 1; x >= 0; x--) begin
-      for (int r = 0; r < 4; r++) begin
+      foreach (rows[i]) begin
+        r = rows[i];
         round_lengths.delete();
         round_gaps.delete();
-        for (int k = 0; k < 4; k++) begin
-          round_lengths.push_back(lengths[r][k]);
-          round_gaps.push_back(gaps[r][k]);
-        end
-        downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r]);
+        for (int k = 0; k < 4; k++) round_lengths.push_back(lengths[r][k]);
+        for (int k = 0; k < 3; k++) round_gaps.push_back(gaps[r][k]);
+        downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r], 4 * (1 - x) + r);
       end
     end
     orphan_finish();
   endtask
 
-  task downs_row_round(int x, int lengths[$], int gaps[$], bit posted, int first_offset);
+  task downs_row_round(int x, int lengths[$], int gaps[$], bit posted, int first_offset,
+                       int unsigned round);
     int y;
-    int unsigned round;
     int unsigned base;
     int downs[$];
     int ups[$];
@@ -497,10 +535,12 @@
     string queued;
     string gap_name;
     y = 1 - x;
-    round = downs_rounds;
     base = 32'hd_0000 + 32'h800 * round;
     plan = "";
-    foreach (lengths[k]) plan = {plan, $sformatf(" %0d (L0 %0d)", lengths[k], gaps[k])};
+    foreach (lengths[k]) begin
+      plan = {plan, $sformatf(" %0d", lengths[k])};
+      if (k < gaps.size()) plan = {plan, $sformatf(" (L0 %0d)", gaps[k])};
+    end
     queued = "reads queued alone";
     if (posted) queued = "a write held ahead of the queued reads";
     say($sformatf("round row x=%s: downs of%s cycles, %s, the first read after the return in cycle %0d after it",
@@ -552,13 +592,16 @@
 
     foreach (lengths[k]) begin
       orphan_link(LINK_DOWN, downs[k]);
-      if (k == 0) downs_orphan_held(y);
+      if (k == 0) env.model.peer_down(x);
 
-      // Read side y's STATUS inside a long first down
+      // Read side y's STATUS inside a long first down, and wait for its answer there
       if (k == 0 && lengths[k] >= 40) begin
         orphan_until(downs[k] + 10);
         pred = env.reg_read(y, REG_STATUS);
-        env.check(pred.out.payload[0][2], "model expects STATUS.PEER_DOWN set inside the down");
+        while (waiting(pred) && orphan_cycle < ups[k] - 3) orphan_step();
+        env.check(!waiting(pred) && env.last_reg_value(y) [2] == 1'b1, $sformatf(
+                  "STATUS.PEER_DOWN of side %s reads 1 inside the down (STATUS %08x, checked in cycle %0d)",
+                  orphan_name(y), env.last_reg_value(y), orphan_cycle - orphan_zero));
       end
       if (k == 1 && lengths[k] >= 4) begin
         orphan_until(downs[k] + 1);
@@ -634,7 +677,7 @@
     env.check(env.sb.pending() == 0, $sformatf(
               "the reads after the last return were answered as predicted (%0d expectations open)",
               env.sb.pending()));
-    downs_check_event();
+    downs_check_event(downs, ups);
     downs_check_status();
     orphan_close();
   endtask

@@ -10,7 +10,6 @@
   int stopdown_first_down;
   int unsigned stopdown_edges;
   int unsigned stopdown_events;
-  int unsigned stopdown_downs_due;
   int unsigned stopdown_failures;
   int unsigned stopdown_mismatches;
 
@@ -50,22 +49,12 @@
     join_none
   endtask
 
-  // A 2-dword BAR2 read of side x with a 4DW header and the given requester tag
-  function bn_tlp stopdown_read(int x, int unsigned offset, logic [9:0] tag);
-    bn_tlp tlp;
-    tlp = new();
-    tlp.make_request(1'b0, 64'h0000_0004_0000_0000 + BAR2 + off(offset), 8, env_t::SHARED_RID, tag,
-                     BAR_2);
-    return tlp;
-  endfunction
-
-  // Stop side y's clock low just after one of its edges
-  task stopdown_stop(int y);
-    @(posedge env.ctrl[y].vif.clk);
+  // Stop side y's clock low just after the given number of its edges from now
+  task stopdown_stop(int y, int unsigned edges = 1);
+    repeat (edges) @(posedge env.ctrl[y].vif.clk);
     #0.1;
     env.ctrl[y].vif.clk_run = 1'b0;
     stopdown_edges = env.ctrl[y].cycle;
-    stopdown_downs_due = env.model.peer_downs[y];
     say($sformatf("side %s clock stopped in cycle %0d of side %s", orphan_name(y),
                   orphan_cycle - orphan_zero, orphan_name(orphan_x)));
   endtask
@@ -130,9 +119,6 @@
     int unsigned made;
     y = 1 - orphan_x;
     made = env.vector_count(y, VEC_LINK) - stopdown_events;
-    env.check(env.model.peer_downs[y] > stopdown_downs_due, $sformatf(
-              "model owes side %s the link event of %0d downs of side %s", orphan_name(y),
-              env.model.peer_downs[y] - stopdown_downs_due, orphan_name(orphan_x)));
     env.check(made > 0, $sformatf(
               "side %s requested vector %0d of its link event for side %s's down after its clock ran again (%0d requests)",
               orphan_name(y), VEC_LINK, orphan_name(orphan_x), made));
@@ -150,11 +136,7 @@
     orphan_counter(x, REG_CNT_TIMEOUT, "CNT_TIMEOUT");
     orphan_counter(y, REG_CNT_TIMEOUT, "CNT_TIMEOUT");
     orphan_counter(y, REG_CNT_UNEXP_CPL, "CNT_UNEXP_CPL");
-    void'(env.reg_read(y, REG_STATUS));
-    settle(y, 2000);
-    env.check(env.last_reg_value(y) [2] == 1'b0, $sformatf(
-              "STATUS.PEER_DOWN of side %s reads 0 with side %s in L0", orphan_name(y),
-              orphan_name(x)));
+    orphan_check_peer_up(y);
   endtask
 
   // Answer side y's held reads in full, as its completer would have
@@ -252,8 +234,8 @@
     // Hold the read at y's completer and stop y 20 cycles after it left
     env.completer_on[y] = 1'b0;
     tag = env.take_tag(x);
-    read = stopdown_read(x, 32'hb_0000 + 256 * x + 64 * reuse_first, tag);
-    again = stopdown_read(x, 32'hb_1000 + 256 * x + 64 * reuse_first, tag);
+    read = orphan_read_tlp(x, 32'hb_0000 + 256 * x + 64 * reuse_first, 8, tag);
+    again = orphan_read_tlp(x, 32'hb_1000 + 256 * x + 64 * reuse_first, 8, tag);
     np_before = env.ctrl[y].tx_first[CLS_NP];
     orphan_present(read, orphan_zero, 1'b1);
     wait_tx(y, CLS_NP, np_before + 1);
@@ -325,7 +307,7 @@
 
     // Hold the read at y's completer, whose answer is lost with y's link
     env.completer_on[y] = 1'b0;
-    read = stopdown_read(x, 32'hc_0000 + 256 * x + 64 * k, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'hc_0000 + 256 * x + 64 * k);
     np_before = env.ctrl[y].tx_first[CLS_NP];
     orphan_present(read, orphan_zero, 1'b1);
     wait_tx(y, CLS_NP, np_before + 1);
@@ -388,7 +370,7 @@
     say($sformatf("round %s: side %s read waits for side %s's credits, side %s stopped through %0d downs of side %s",
                   name, orphan_name(x), orphan_name(y), orphan_name(y), downs, orphan_name(x)));
     stopdown_begin(x, name, 1'b1);
-    read = stopdown_read(x, 32'he_0000 + 256 * x + 64 * downs, env.take_tag(x));
+    read = orphan_read_tlp(x, 32'he_0000 + 256 * x + 64 * downs);
     orphan_unexpected(x, read, ROUTE_FWD, "read");
     orphan_present(read, orphan_zero, 1'b0);
 
