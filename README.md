@@ -155,7 +155,9 @@ port to port paths to the top, where `make synth` checks them. bn_ord keeps its 
 16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl` places by hand at the centre of a die
 of 194.4 um, set by its 7,452 pins, and repairs hold with a 20 ps margin instead of 10 ps. The
 flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and bn_ord's
-21.7 to 22.2 GB on two threads, which fits this 24 GB machine only with nothing else running. The
+21.4 to 22.2 GB on two threads, which fits this 24 GB machine only with nothing else running or
+with a swap file (its last run shared the machine with CI and two synthesis runs and a 24 GB swap
+file, of which about 1 GB was used). The
 fakeram and fakeregfile Liberty files have one corner, so the same file serves both corners.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
@@ -167,14 +169,14 @@ fakeram and fakeregfile Liberty files have one corner, so the same file serves b
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,039 | passed: every net routed, 0 DRC violations, 1,898 hold buffers | +183.9 ps, +39.7 ps | +629.2 ps, +6.1 ps | 3 hours 34 minutes on three threads on a shared machine, detailed routing 2 hours 37 minutes, 12.1 GB |
-| bn_ord, full size, RTL of d46e926 | 49,644 | passed: every net routed, 0 DRC violations, 327 hold buffers, 791 and 34 crossing endpoints under the 1,750 ps max delay | +183.1 ps, +49.6 ps | +646.1 ps, +2.8 ps | 4 hours 40 minutes from scratch, detailed routing 3 hours 4 minutes on two threads, 21.7 GB |
+| bn_ord, full size | 50,072 | passed: every net routed, 0 DRC violations, 817 hold buffers, 797 and 34 crossing endpoints under the 1,750 ps max delay | +126.4 ps, +47.6 ps | +652.7 ps, +11.2 ps | 2 hours 54 minutes from scratch, detailed routing 1 hour 59 minutes on two threads, 21.4 GB |
 
-Every run in the table used the present RTL of its unit and the present constraints, except
-bn_ord's. The layout of bn_ord's present RTL (commit 2cbbbfc) did not finish. Its detailed
-route was stopped two hours after it started on two threads, halfway through its first repair
-pass with 8,380 violations open. The bn_ord row is its last finished layout, of the RTL of
-commit d46e926, which is older than the discard by link-down count and the reset of the hold
-state through its next-state logic. Each finished run was read by `make pnr-check`.
+Every run in the table used the present RTL of its unit and the present constraints. bn_ord
+was laid out from the RTL of commit 033bc7b, which later commits leave unchanged apart from its
+checker. bn_regs' RTL has changed since its layout only in taking INT_RD_SLOTS from the package.
+Its elaborated netlist is identical to that of the laid-out RTL, compared by reading both in
+Yosys (read_slang, proc, opt_clean, write_verilog), which is not a make target. Each run was
+read by `make pnr-check`.
 
 ### Cells, flops and macros per unit
 
@@ -203,15 +205,14 @@ lost their names in synthesis.
 
 ## Known issues
 
-Each line gives the open item and its reason. The block is not a release, because bn_ord's
-present RTL is not laid out, bn_npt is laid out only at a reduced size, the whole top is not
-laid out, and the top-level netlist misses hold before placement.
+Each line gives the open item and its reason. The block is not a release, because
+bn_npt is laid out only at a reduced size, the whole top is not laid out, and the top-level
+netlist misses hold before placement.
 
 - Layout: bn_npt is laid out at the reduced size of its row only, and the whole top cannot be
-  laid out here at any size in the parameter table. bn_ord's present RTL is not laid out: its
-  run did not finish (see the layout table), and its last finished layout is of commit d46e926.
-  bn_ord's layout fits the machine's memory only on two threads with nothing else running, and
-  a run from scratch takes four to five hours.
+  laid out here at any size in the parameter table. bn_ord's layout needs 21 to 22 GB on two
+  threads, which fits the machine only with nothing else running or with a swap file, and a run
+  from scratch takes three to five hours.
 - Top hold before placement: `make synth` fails at both sizes on hold at the top-level outputs
   and at the macro pins (see Measured results), because their registers drive them without the
   hold buffers that only a layout of the top would add. No register pin misses hold.
