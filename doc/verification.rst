@@ -199,7 +199,7 @@ stopdown_four              The same through four downs of x
 short_down_seen            A read of x outstanding on y's link while x's link goes down for 2, 3 or 4 cycles, four rounds of each length both ways. Its completion, returned after the link is back, never reaches x, y raises its link event, and a new read with the same requester tag, taken 0 or 1 cycles after the return or after the old completion, gets its own completion. A new read taken before x's down has crossed into y may instead be discarded. In half the rounds a second read held behind y's NP credits never leaves y (see below)
 short_down_one             The rounds of short_down_seen with a down of one cycle
 downs_in_row               Four downs of x in a row, 5 to 20 cycles of L0 apart, lasting the local containment bound or more, or a mix of such downs and downs of 1 or 3 cycles, both ways. No read taken before the last down is answered, a write of x held ahead of the reads leaves once, y raises its link event for every down that lasts the bound, and reads taken 0 to 2 cycles and 40 cycles after the last return are answered, unless taken before the last down has crossed into y (see below)
-downs_in_row_short         The round of downs_in_row whose four downs last 1 to 3 cycles, both ways
+downs_in_row_short         The round of downs_in_row whose four downs last 1 to 3 cycles, 48 times both ways with the first down 0 to 47 cycles of x later, so that y's clock phase at x's downs moves across y's period when the clocks differ
 stale_peer_read            A PEER_SPAD read of x with y's clock stopped 0 to 26 of its edges after the take, each edge of the answer's path to x's Cpl port, through a down of x. The answer leaves x before the down or never, and a new peer read of x with the same tag gets its own data, both ways (default and reduced builds, see below)
 stale_cpl_data             A 64-byte BAR2 read of x answered by y's partner, with y's clock stopped 0 to 12 of its edges after the completion's take at y, or up to the completion's measured path to x's Cpl port when that is longer, through a down of x. The completion leaves x before the down or never, and a new read of x with the same tag gets its own data
 stale_owed_sweep           The rounds of stopdown_owed with y's clock stopped 0 to 16 cycles into y's down. The owed UR leaves x before x's down or never
@@ -842,7 +842,12 @@ after the last return, and the credits return 150 cycles after it. In rounds
 whose first down lasts 40 cycles or more, a read of y's STATUS 10 cycles into
 it must be answered inside the down with PEER_DOWN set. downs_in_row runs
 the rounds of long and mixed downs, and downs_in_row_short the round whose
-downs last 1, 3, 2 and 1 cycles. The default build runs the four tests with
+downs last 1, 3, 2 and 1 cycles. downs_in_row_short runs that round 48 times
+each way, with the first down, and everything after it, delayed by 0 to 47
+cycles of x. Each round logs the time from x's last down edge to y's next
+edge and from the crossing to the take of the first read after the return,
+and at the end of each direction the test logs the range of phases met and
+the delays of the failed rounds. The default build runs the four tests with
 the clocks equal, 0.5% apart and at 455 and 360 MHz both ways, and the small
 build with the clocks 0.5% apart.
 
@@ -852,16 +857,42 @@ discarded although it came after the crossing. In short_down_one of the
 downs_fast_a run (x B, the first round) the first edge of A followed B's down
 cycle by 0.168 ns, so the read was taken 0.41 ns after the crossing, and it
 left neither A nor was it answered. The owed-read monitor also failed that
-round, because B's L1 permit rose while the read was owed. Every other round
-of the four tests passed in the four default runs and in the small run (make
-test-top, runs downs, downs_skew, downs_fast_a and downs_fast_b of the default
-build and downs_skew of the small build).
+round, because B's L1 permit rose while the read was owed.
 
-Before the row of short downs became a test of its own, the same discard
-happened in downs_in_row of the downs_fast_b run (x A) after the last of its
-four downs. downs_in_row_short now runs that row at other times, and so at
-other phases of the two clocks, and it passed in every run. The discard
-after a row of short downs is therefore not shown on the present tree.
+downs_in_row_short shows the same discard after the last of its four downs.
+The results of its sweep are given in the table below. A round failed exactly
+when the first read after the last return was taken after the crossing, that
+is, when y's first edge followed x's last down edge by less than the
+difference of the two periods. Such a read neither left y nor was answered,
+and the owed-read monitor failed the round as well, because x's L1 permit
+rose while the read was owed. Each failed round counted five errors, the
+owed-read monitor's, the three checks of the reads after the last return and
+the scoreboard's missing completion. With the faster side as x, the read
+always came before the crossing. With the
+clocks equal, every delay met the same phase.
+
+======= ============ ==== ================ ================================ ============================
+Build   Run          x    Phase met (ns)   Failed delays                    Read after the crossing (ns)
+======= ============ ==== ================ ================================ ============================
+default downs        B    1.522            none
+default downs        A    0.700            none
+default downs_skew   B    0.024 to 2.076   none
+default downs_skew   A    0.002 to 2.150   31, 37                           0.004 to 0.010
+default downs_fast_a B    0.034 to 2.186   1, 5, 13, 18, 21, 24, 25, 37, 43 0.052 to 0.546
+default downs_fast_a A    0.192 to 2.740   none
+default downs_fast_b B    0.088 to 2.706   none
+default downs_fast_b A    0.044 to 2.178   4, 8, 9, 12, 16, 19, 20, 23, 27, 0.034 to 0.536
+                                           28, 34, 38, 46, 47
+small   downs_skew   B    0.030 to 2.228   none
+small   downs_skew   A    0.058 to 2.194   none
+======= ============ ==== ================ ================================ ============================
+
+The phase is the time from x's last down edge to y's next edge. The widest
+gap between the phases met in one direction was 0.128 to 0.274 ns in the runs
+with the clocks apart. short_down_seen and downs_in_row passed in every run,
+and short_down_one passed in every run but downs_fast_a (make test-top, runs
+downs, downs_skew, downs_fast_a and downs_fast_b of the default build and
+downs_skew of the small build).
 
 The stale tests (run stale of the default and reduced builds) stop y's clock at
 each point of the path of an answer toward x and take x's link down and back

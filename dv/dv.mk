@@ -275,8 +275,9 @@ DV_ARGS_reduced_stopdown := $(addprefix +,$(DV_REDUCED_DEPTHS))
 # Every down of a side reaches the other side: a read outstanding on the other side's link
 # across downs of 1 cycle and of 2 to 4 cycles, and four downs in a row with reads outstanding,
 # queued and taken between them, in rows of long and mixed downs and in a row of downs of 1 to
-# 3 cycles. The default build runs them with the clocks equal, 0.5% apart and at 455 and
-# 360 MHz both ways, the small build with the clocks apart. short_down_one runs first, so its
+# 3 cycles, run 48 times with its first down 0 to 47 cycles later. The default build runs them
+# with the clocks equal, 0.5% apart and at 455 and 360 MHz both ways, the small build with the
+# clocks apart. short_down_one runs first, so its
 # rounds with x B keep the times, and so the clock phases at the down, that they had at the
 # start of short_down_seen.
 DV_DOWNS_TESTS := short_down_one+short_down_seen+downs_in_row+downs_in_row_short

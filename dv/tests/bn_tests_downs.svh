@@ -16,6 +16,12 @@
   realtime downs_down_time[$];
   int unsigned downs_down_y[$];
 
+  // Rounds of a row with its first down delayed, and for each side as x the phase of y's next
+  // edge after x's last down and the delays of the failed rounds
+  localparam int unsigned DOWNS_DELAYS = 48;
+  real downs_phases[2][$];
+  int downs_failed_delays[2][$];
+
   // Count side x's edges beside the orphan watch and log every change of its link state
   task downs_watch_x(int x, int unsigned gen);
     logic [1:0] last;
@@ -182,19 +188,40 @@
   // requests that have not left y's port by then, so such a read may end without an answer.
   function bit downs_early(int cycle);
     realtime crossing;
-    int unsigned edges;
     if (downs_down_time.size() == 0 || cycle < 1 || cycle > downs_x_time.size()) return 1'b0;
-    crossing = -1;
+    crossing = downs_y_edge(2);
+    return crossing < 0 || downs_x_time[cycle-1] < crossing;
+  endfunction
+
+  // Time of the given edge of side y's clock after the last down edge of x, -1 if none
+  function realtime downs_y_edge(int unsigned count);
+    int unsigned edges;
+    if (downs_down_time.size() == 0) return -1;
     edges = 0;
     foreach (downs_y_time[i]) begin
       if (downs_y_time[i] <= downs_down_time[$]) continue;
       edges++;
-      if (edges == 2) begin
-        crossing = downs_y_time[i];
-        break;
-      end
+      if (edges == count) return downs_y_time[i];
     end
-    return crossing < 0 || downs_x_time[cycle-1] < crossing;
+    return -1;
+  endfunction
+
+  // Phase of side y's clock at the last down of x, and the take of a read against the crossing
+  function string downs_last_text(int cycle);
+    realtime next;
+    realtime crossing;
+    realtime taken;
+    string side;
+    next = downs_y_edge(1);
+    crossing = downs_y_edge(2);
+    if (crossing < 0 || cycle < 1 || cycle > downs_x_time.size())
+      return "no two edges of the other side seen after the last down";
+    taken = downs_x_time[cycle-1];
+    side = "before";
+    if (taken > crossing) side = "after";
+    return $sformatf("next edge of side %s %.3f ns after the last down edge, the read taken %.3f ns %s the crossing",
+                     orphan_name(1 - orphan_x), next - downs_down_time[$],
+                     taken > crossing ? taken - crossing : crossing - taken, side);
   endfunction
 
   // Whether a read left side y's NP port in the round
@@ -473,15 +500,18 @@
     downs_row_rounds(rows);
   endtask
 
-  // The row of downs_in_row whose downs all last 1 to 3 cycles
+  // The row of downs_in_row whose downs all last 1 to 3 cycles, once for each delay of its
+  // first down by 0 to DOWNS_DELAYS - 1 cycles of x. The delays move y's clock phase at x's
+  // downs across y's period when the two periods differ.
   task test_downs_in_row_short();
     int rows[$] = '{2};
-    downs_row_rounds(rows);
+    downs_row_rounds(rows, DOWNS_DELAYS);
   endtask
 
-  // Run the given rows of the table both ways. Each round keeps the number of its row and
-  // side, which sets its addresses, whichever rows run.
-  task downs_row_rounds(int rows[$]);
+  // Run the given rows of the table both ways, each with its first down delayed by 0 to
+  // delays - 1 cycles. Each round keeps the number of its row and side, which sets its
+  // addresses, whichever rows run.
+  task downs_row_rounds(int rows[$], int unsigned delays = 1);
     int bound;
     int r;
     int lengths[4][4];
@@ -496,20 +526,49 @@
                 '{1, 3, 2, 1}, '{bound, 1, bound, 3}};
     gaps = '{'{5, 20, 12}, '{17, 5, 9}, '{5, 11, 20}, '{6, 5, 14}};
     for (int x = 1; x >= 0; x--) begin
+      downs_phases[x].delete();
+      downs_failed_delays[x].delete();
       foreach (rows[i]) begin
         r = rows[i];
         round_lengths.delete();
         round_gaps.delete();
         for (int k = 0; k < 4; k++) round_lengths.push_back(lengths[r][k]);
         for (int k = 0; k < 3; k++) round_gaps.push_back(gaps[r][k]);
-        downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r], 4 * (1 - x) + r);
+        for (int delay = 0; delay < int'(delays); delay++) begin
+          downs_row_round(x, round_lengths, round_gaps, posted[r], first_offset[r], 4 * (1 - x) + r,
+                          delays > 1 ? delay : -1);
+          if (orphan_failed() != orphan_failures) downs_failed_delays[x].push_back(delay);
+        end
       end
+      if (delays > 1) downs_sweep_report(x);
     end
     orphan_finish();
   endtask
 
+  // Report the phases that the delays of side x's rounds met and the delays that failed
+  function void downs_sweep_report(int x);
+    real sorted[$];
+    real widest;
+    string failed;
+    sorted = downs_phases[x];
+    sorted.sort();
+    widest = 0;
+    foreach (sorted[i]) if (i > 0 && sorted[i] - sorted[i-1] > widest) widest = sorted[i] - sorted[i-1];
+    failed = "";
+    foreach (downs_failed_delays[x][i]) failed = {failed, $sformatf(" %0d", downs_failed_delays[x][i])};
+    if (failed == "") failed = " none";
+    if (sorted.size() == 0) begin
+      say($sformatf("rows x=%s: no phase of side %s measured at the last down", orphan_name(x),
+                    orphan_name(1 - x)));
+    end else begin
+      say($sformatf("rows x=%s: next edge of side %s %.3f to %.3f ns after the last down edge in %0d rounds, widest gap %.3f ns",
+                    orphan_name(x), orphan_name(1 - x), sorted[0], sorted[$], sorted.size(), widest));
+    end
+    say($sformatf("rows x=%s: delays of the failed rounds:%s", orphan_name(x), failed));
+  endfunction
+
   task downs_row_round(int x, int lengths[$], int gaps[$], bit posted, int first_offset,
-                       int unsigned round);
+                       int unsigned round, int delay);
     int y;
     int unsigned base;
     int downs[$];
@@ -534,6 +593,7 @@
     string plan;
     string queued;
     string gap_name;
+    string delay_name;
     y = 1 - x;
     base = 32'hd_0000 + 32'h800 * round;
     plan = "";
@@ -543,9 +603,11 @@
     end
     queued = "reads queued alone";
     if (posted) queued = "a write held ahead of the queued reads";
-    say($sformatf("round row x=%s: downs of%s cycles, %s, the first read after the return in cycle %0d after it",
-                  orphan_name(x), plan, queued, first_offset));
-    downs_begin(x, $sformatf("row x=%s%s", orphan_name(x), plan));
+    delay_name = "";
+    if (delay >= 0) delay_name = $sformatf(" delay %0d", delay);
+    say($sformatf("round row x=%s%s: downs of%s cycles, %s, the first read after the return in cycle %0d after it",
+                  orphan_name(x), delay_name, plan, queued, first_offset));
+    downs_begin(x, $sformatf("row x=%s%s%s", orphan_name(x), plan, delay_name));
 
     // Send three reads that leave side y and wait at its completer
     for (int k = 0; k < 3; k++) begin
@@ -578,7 +640,7 @@
     end
 
     // Plan the downs, and take one more read in the cycle before the first
-    downs.push_back(start + 40);
+    downs.push_back(start + 40 + (delay > 0 ? delay : 0));
     foreach (lengths[k]) begin
       ups.push_back(downs[k] + lengths[k]);
       if (k + 1 < lengths.size()) downs.push_back(ups[k] + gaps[k]);
@@ -653,6 +715,9 @@
 
     // Take back the first read after the return if it came before the last down had crossed
     // and was discarded
+    say($sformatf("read 0 after the last return: %s",
+                  downs_last_text(orphan_takes[takes[takes.size()-2]].taken)));
+    if (downs_y_edge(1) >= 0) downs_phases[x].push_back(downs_y_edge(1) - downs_down_time[$]);
     if (!downs_left(fresh[0]) && downs_early(orphan_takes[takes[takes.size()-2]].taken)) begin
       say("read 0 after the last return was taken before the down had crossed into the other side and was discarded");
       env.sb.withdraw(fresh_preds[0]);
@@ -677,6 +742,10 @@
     env.check(env.sb.pending() == 0, $sformatf(
               "the reads after the last return were answered as predicted (%0d expectations open)",
               env.sb.pending()));
+
+    // Report and drop the open expectations now. The register checks below wait for the
+    // scoreboard to empty and would each wait 2000 cycles for a read that never returns.
+    if (env.sb.pending() != 0) close_round();
     downs_check_event(downs, ups);
     downs_check_status();
     orphan_close();

@@ -247,10 +247,12 @@ laid out, and the top-level netlist misses hold before placement.
   those taken in the last few cycles of the down, and the rest are served after the return.
 - A read taken in the first L0 cycle after a one-cycle down, far shorter than the controller may
   make, can be discarded without a completion, so it ends at its requester's completion timeout.
-  short_down_one fails so in the downs_fast_a run (listed in dv/tests/known_issues.txt). The
-  same was seen in downs_in_row of the downs_fast_b run before its row of short downs became
-  downs_in_row_short, which meets that row at other clock phases and passes. Seen at the ports
-  only, the cause is not analysed.
+  This happens when the other side's first clock edge follows the down edge by less than the
+  difference of the two clock periods, so the read comes after the down state has crossed.
+  short_down_one fails so in the downs_fast_a run, and downs_in_row_short, which sweeps the
+  clock phase at its downs, fails so in the downs_skew, downs_fast_a and downs_fast_b runs of
+  the default build (all listed in dv/tests/known_issues.txt). Seen at the ports only, the cause
+  is not analysed.
 - bn_rx counts a header as ingress activity for four cycles after it leaves decode, the depth
   of bn_xlat, which is not visible to it. A change of that depth must change the count.
 - Formal: the link-down drain bounds are not fully proved. For bn_ord's local bound the queue
