@@ -113,7 +113,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Datapath clock enables at 10% load both ways, writes and 512-byte reads mixed | active in under 15% of cycles | worst group 12.1% (B egress), A egress 11.9%, ingress 8.1% and 7.4% | `make test` (power_mixed) |
 | L1 permit after the last TLP toward an idle side | within 64 cycles | 39 cycles (36 after the last completion), 45 and 36 under mixed load, 38 to 40 while the other side's hosts access their own registers | `make test` (power, l1_reads, power_mixed, own_regs_idle, own_regs_idle_ba) |
 | Owed completions delivered after a link down | local bound plus delivery bound of the specification (72 + 616 cycles) | 70 cycles, 88 at the smallest queue depths (14 passed, 0 failed in that build) | `make test` (down_drain), `make DV_CONFIGS=min test-top` |
-| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 270 passed, 0 failed, and 2 listed as known issues that fail (short_down_seen in the downs_fast_a run and downs_in_row in the downs_fast_b run, see Known issues), each with the owed-read and forgotten-request monitors | `make test` (test-top) |
+| Top-level tests, seven builds (the macro, narrow and reduced builds among them), with 15 random seeds | all pass | 278 passed, 0 failed, and 4 listed as known issues that fail (short_down_one in the downs_fast_a run, downs_in_row_short in the downs_skew, downs_fast_a and downs_fast_b runs, see Known issues), each with the owed-read and forgotten-request monitors | `make test` (test-top) |
 | Random test, 20 more seeds (3000 to 3019) on the default build | all pass | 20 passed, 0 failed, with the owed-read and forgotten-request monitors and with the other side's credits held and its bus master enable cleared around link downs, 447 CPU-seconds of simulation. Earlier seeds (1000 to 1209, 4000 to 4503, 5000 to 5009 and 6000 to 6009, see the Bernina-NTB test plan) passed on earlier RTL and an earlier random test, and were not run again | `make test-random SEEDS=20 SEED_FIRST=3000` |
 | Reads admitted as the far link goes down with the requester's completion ready low (refusal_window and refusal_window_ba, 24 rounds each, clocks 0.5% apart and either clock 25% slower) | every read gets one completion, nothing hangs | passed in both directions at every clock setting at NP_DEPTH 8 and at NP_DEPTH 32 (1,633 checks each) | `make test` (refusal, refusal_slow_a, refusal_slow_b), `make DV_CONFIGS=npdeep test-top` |
 | bn_npt unit tests | all pass | 78 passed, 0 failed | `make test` (test-npt) |
@@ -123,7 +123,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,521 s on eight cores beside a layout run and two synthesis runs, 6,200 CPU-seconds: simulation lane 4,133 (lint and test 2,411, coverage 2, mutants 1,720), proof lane 2,067 (elab 15, formal 2,052). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 878 s on eight cores with nothing else running, 6,002 CPU-seconds: simulation lane 4,147 (lint and test 2,410, coverage 2, mutants 1,735), proof lane 1,855 (elab 16, formal 1,839). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 396,867 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +506.0 ps at the slow corner and +828.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 190,928 cells, 33,684 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +494.3 ps at the slow corner and +826.9 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -275,8 +275,8 @@ netlist misses hold before placement.
   proofs bounds neither the depth nor the order of its held reads. The runs that check the
   posted wait hold the bus master enable set, so the wait of a write that the read half drops
   for a clear enable is checked in simulation only (a_p_never_waits).
-- CI time: the last `.ci/run` used 6,200 CPU-seconds on eight cores beside a layout run, so it
-  needs close to an hour on two cores of its own, about twice its 30-minute aim. CI has not been
+- CI time: the last `.ci/run` used 6,002 CPU-seconds on eight cores with nothing else running,
+  so it needs close to an hour on two cores of its own, about twice its 30-minute aim. CI has not been
   run on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
   bn_npt, and queues of bn_ord) are mapped by synthesis to logic that takes its reset only
