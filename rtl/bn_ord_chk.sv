@@ -481,6 +481,11 @@ module bn_ord_chk
   c_hold_rd :
   cover property (@(posedge rd_clk) $past(rd_run) && !rd_run && !rd_rst);
 
+  // Both the stamp list and the register file's slots step one-bit pointers
+  if (INT_RD_SLOTS != 2) begin : g_slots
+    $error("bn_ord_chk: the stamp list holds exactly two answers");
+  end
+
   // Count the register file's answers against their stamps
   localparam int unsigned STAMP_CW = $clog2(INT_RD_SLOTS + 1);
 
