@@ -277,9 +277,8 @@ DV_ARGS_reduced_stopdown := $(addprefix +,$(DV_REDUCED_DEPTHS))
 # queued and taken between them, in rows of long and mixed downs and in a row of downs of 1 to
 # 3 cycles, run 48 times with its first down 0 to 47 cycles later. The default build runs them
 # with the clocks equal, 0.5% apart and at 455 and 360 MHz both ways, the small build with the
-# clocks apart. short_down_one runs first, so its
-# rounds with x B keep the times, and so the clock phases at the down, that they had at the
-# start of short_down_seen.
+# clocks apart. short_down_one runs first, so its rounds with x B keep the times, and so the
+# clock phases at the down, that they had at the start of short_down_seen.
 DV_DOWNS_TESTS := short_down_one+short_down_seen+downs_in_row+downs_in_row_short
 DV_RUNS_default += downs:161:$(DV_DOWNS_TESTS) downs_skew:162:$(DV_DOWNS_TESTS) \
   downs_fast_a:163:$(DV_DOWNS_TESTS) downs_fast_b:164:$(DV_DOWNS_TESTS)

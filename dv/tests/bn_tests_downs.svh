@@ -594,6 +594,8 @@
     string queued;
     string gap_name;
     string delay_name;
+    int first_taken;
+    realtime next_edge;
     y = 1 - x;
     base = 32'hd_0000 + 32'h800 * round;
     plan = "";
@@ -715,10 +717,11 @@
 
     // Take back the first read after the return if it came before the last down had crossed
     // and was discarded
-    say($sformatf("read 0 after the last return: %s",
-                  downs_last_text(orphan_takes[takes[takes.size()-2]].taken)));
-    if (downs_y_edge(1) >= 0) downs_phases[x].push_back(downs_y_edge(1) - downs_down_time[$]);
-    if (!downs_left(fresh[0]) && downs_early(orphan_takes[takes[takes.size()-2]].taken)) begin
+    first_taken = orphan_takes[takes[takes.size()-2]].taken;
+    next_edge = downs_y_edge(1);
+    say($sformatf("read 0 after the last return: %s", downs_last_text(first_taken)));
+    if (next_edge >= 0) downs_phases[x].push_back(next_edge - downs_down_time[$]);
+    if (!downs_left(fresh[0]) && downs_early(first_taken)) begin
       say("read 0 after the last return was taken before the down had crossed into the other side and was discarded");
       env.sb.withdraw(fresh_preds[0]);
       void'(fresh.pop_front());

@@ -25,16 +25,15 @@ for file in "$@"; do
   fi
   run=$(basename "$file" .result)
   while read -r verdict config test rest; do
-    listed=0
     key=
     for name in "$test" "$config/$test" "$config/$run/$test"; do
-      [ -n "${known[$name]+x}" ] && { listed=1; key=$name; }
+      [ -n "${known[$name]+x}" ] && key=$name
     done
     case "$verdict" in
       PASSED)
-        if [ $listed -eq 1 ]; then fixed+=("$key"); else passed=$((passed + 1)); fi ;;
+        if [ -n "$key" ]; then fixed+=("$key"); else passed=$((passed + 1)); fi ;;
       FAILED)
-        if [ $listed -eq 1 ]; then
+        if [ -n "$key" ]; then
           known_failed+=("$key")
         else
           echo "FAILED $config $test $rest"
