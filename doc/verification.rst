@@ -1162,7 +1162,7 @@ steps after about 360 CPU-seconds, the last step alone taking 200. On the
 shared machine the CI runs legal_one, legal_contain, legal_hold and
 legal_cover passed in 52, 15, 4 and 27 CPU-seconds, and legal_two and
 legal_stopped, which run outside CI, in 231 and 104. The 43 runs of ``make
-formal`` took 1,690 CPU-seconds in the last CI run, eight at a time on a
+formal`` took 2,215 CPU-seconds in the last CI run, eight at a time on a
 machine with nothing else running.
 
 ``make formal-deep`` runs the two-clock check and its covers to 150 steps,
@@ -1766,9 +1766,9 @@ dv/mutants/run.sh   m51 to m56, each alone, on the        The unmutated runs pas
                                                           64 of simulation to the first failure for m55
 dv/mutants/run.sh   m57 and m58, each alone, on the        2 killed, 174 and 123 CPU-seconds as printed
                     present RTL
-dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 25 in the last CI run
+dv/mutants/run.sh   m59 alone, on the present RTL         Killed, 153 CPU-seconds as printed, 23 in the last CI run
                                                           with the unmutated builds in ccache
-dv/mutants/run.sh   m60 and m61, each alone, on the       2 killed, 79 and 80 CPU-seconds as printed, 30 and 100
+dv/mutants/run.sh   m60 and m61, each alone, on the       2 killed, 79 and 80 CPU-seconds as printed, 33 and 110
                     present RTL                           in the last CI run
 make mutants-eqy    m20, m21 and the control m16          Passed on the present RTL: m20 and m21 equivalent, m16
                                                           different
@@ -1997,18 +1997,18 @@ their depths and unbounded modes, coverage figures and mutant rows.
 
 The last complete measurement, ``.ci/run`` in a clean clone of the present
 tree with an empty HOME on eight cores with nothing else running, passed in
-902 s and 6,215 CPU-seconds. By that figure it needs close to an hour on two cores of its
+1,059 s and 7,177 CPU-seconds. By that figure it needs close to an hour on two cores of its
 own. It has not been run on two cores.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result
 =========== ======== ======= ======================================================================
-lint, test  540      2,418   369, 78 and 278 passed, 0 failed, 4 known issues
-coverage    3        3       Lines 1,843 of 1,915, branches 3,640 of 3,794, every cover point hit
-mutants     359      2,091   49 killed, 0 survived, 2 waived
-elab        12       12      Passed
-formal      369      1,690   43 passed, 0 failed
-whole run   902      6,215   Passed
+lint, test  691      3,017   369, 78 and 278 passed, 0 failed, 4 known issues
+coverage    2        2       Lines 1,843 of 1,915, branches 3,640 of 3,794, every cover point hit
+mutants     366      1,928   49 killed, 0 survived, 2 waived
+elab        14       14      Passed
+formal      505      2,215   43 passed, 0 failed
+whole run   1,059    7,177   Passed
 =========== ======== ======= ======================================================================
 
 The largest shares left are the seven top-level builds, the formal step and the

@@ -123,7 +123,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 902 s on eight cores with nothing else running, 6,215 CPU-seconds: simulation lane 4,512 (lint and test 2,418, coverage 3, mutants 2,091), proof lane 1,702 (elab 12, formal 1,690). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,059 s on eight cores with nothing else running, 7,177 CPU-seconds: simulation lane 4,947 (lint and test 3,017, coverage 2, mutants 1,928), proof lane 2,229 (elab 14, formal 2,215). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 396,867 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +506.0 ps at the slow corner and +828.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 190,928 cells, 33,684 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +494.3 ps at the slow corner and +826.9 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -275,7 +275,7 @@ netlist misses hold before placement.
   proofs bounds neither the depth nor the order of its held reads. The runs that check the
   posted wait hold the bus master enable set, so the wait of a write that the read half drops
   for a clear enable is checked in simulation only (a_p_never_waits).
-- CI time: the last `.ci/run` used 6,215 CPU-seconds on eight cores with nothing else running,
+- CI time: the last `.ci/run` used 7,177 CPU-seconds on eight cores with nothing else running,
   so it needs close to an hour on two cores of its own, about twice its 30-minute aim. CI has not been
   run on two cores.
 - Gate-level X check: register arrays reset in a loop (the tag fields and drain queues of
