@@ -70,6 +70,22 @@ load_design 6_final.odb 6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
+# Check the clocks and the input delays
+# A layout counts only at the clock period of the constraints, 2,220 ps, with delays on every
+# input.
+foreach clock [all_clocks] {
+  set period [get_property $clock period]
+  if {abs($period - 2220.0) > 0.05} {
+    fail "clock [get_name $clock] has a period of $period ps, not 2220 ps"
+  }
+}
+if {[llength [all_clocks]] == 0} {
+  fail "no clock in 6_final.sdc"
+}
+if {![check_setup -verbose -no_input_delay -no_clock -loops]} {
+  fail "an input without delays, an unclocked register or a combinational loop"
+}
+
 # Count the unrouted signal nets
 set unrouted 0
 set block [ord::get_db_block]

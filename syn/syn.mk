@@ -32,27 +32,43 @@ units:
 	  $(if $(wildcard $(SYN_RESULTS)/1_2_yosys.v),UNITS_NETLIST=$(SYN_RESULTS)/1_2_yosys.v) \
 	  yosys -q -l $(SYN_WORK)/units/yosys.log -c syn/units.tcl
 
-# Run the whole layout flow at both corners, then check the result
-# This stays outside CI and takes hours. TOP_PARAMS builds a reduced size from the same
-# config and constraints, and SYN_DESIGN lays out a one-clock unit alone (bn_regs, say).
-# The reduced top of GL_TOP_PARAMS synthesizes to about 184,000 cells with the ordering data
-# arrays in register file macros.
+# Lay out every unit alone, one after another, and check each layout
+# The top is past 40,000 cells, so it is laid out unit by unit, each unit at full size but
+# bn_npt, which takes the reduced size of PNR_PARAMS_bn_npt. config.mk gives each unit its die
+# and thread count. Every unit runs even after one fails, and the target fails if any did.
+# This stays outside CI and takes hours.
+PNR_UNITS ?= bn_pm bn_owed bn_rx bn_xlat bn_regs bn_tx bn_npt bn_ord
+PNR_PARAMS_bn_npt = DATA_W 128 NUM_TAGS 8 CBUF_BYTES 8192 NP_DEPTH 8
+
 pnr:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
-	@echo "pnr: OpenROAD flow on $(SYN_DESIGN), log in $(SYN_WORK)/pnr.log"
-	$(ORFS) finish > $(SYN_WORK)/pnr.log 2>&1 || { tail -40 $(SYN_WORK)/pnr.log; exit 1; }
+	@rm -f $(SYN_WORK)/pnr_summary.txt
+	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit SYN_DESIGN=$(unit) \
+	  TOP_PARAMS="$(PNR_PARAMS_$(unit))" && echo "pnr: $(unit) passed" >> $(SYN_WORK)/pnr_summary.txt \
+	  || echo "pnr: $(unit) FAILED" >> $(SYN_WORK)/pnr_summary.txt;)
+	@cat $(SYN_WORK)/pnr_summary.txt
+	@test $$(grep -c "passed$$" $(SYN_WORK)/pnr_summary.txt) -eq $(words $(PNR_UNITS))
+
+# Run the layout flow on SYN_DESIGN at both corners, then check the result
+# TOP_PARAMS sets its parameters.
+pnr-unit:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_WORK)
+	@echo "pnr: OpenROAD flow on $(SYN_DESIGN), log in $(SYN_WORK)/pnr_$(SYN_DESIGN).log"
+	@$(ORFS) finish > $(SYN_WORK)/pnr_$(SYN_DESIGN).log 2>&1 \
+	  || { tail -40 $(SYN_WORK)/pnr_$(SYN_DESIGN).log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
 
 # Read the routed layout's reports and time it at each corner
 pnr-check:
 	@test -d "$(FLOW_HOME)" || { echo "pnr-check: FLOW_HOME is not set"; exit 1; }
-	@echo "pnr-check: reports of $(SYN_DESIGN) in $(SYN_WORK), log in $(SYN_WORK)/pnr_check.log"
+	@echo "pnr-check: reports of $(SYN_DESIGN) in $(SYN_WORK), log in $(SYN_WORK)/pnr_check_$(SYN_DESIGN).log"
 	@$(ORFS) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check \
-	  > $(SYN_WORK)/pnr_check.log 2>&1 || true
-	@grep -E "^pnr_check:|^(Startpoint|Endpoint)|VIOLATED" $(SYN_WORK)/pnr_check.log \
-	  || { tail -20 $(SYN_WORK)/pnr_check.log; echo "pnr-check: no result"; exit 1; }
-	@grep -q "^pnr_check: passed" $(SYN_WORK)/pnr_check.log
+	  > $(SYN_WORK)/pnr_check_$(SYN_DESIGN).log 2>&1 || true
+	@grep -E "^pnr_check:|^(Startpoint|Endpoint)|VIOLATED" $(SYN_WORK)/pnr_check_$(SYN_DESIGN).log \
+	  || { tail -20 $(SYN_WORK)/pnr_check_$(SYN_DESIGN).log; echo "pnr-check: no result"; exit 1; }
+	@grep -q "^pnr_check: passed" $(SYN_WORK)/pnr_check_$(SYN_DESIGN).log
 
 # Gate-level runs of the reduced top, outside CI
 # Point SYN_WORK at a synthesis or layout run of GL_TOP_PARAMS. GL_NETLIST can name the
