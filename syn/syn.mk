@@ -10,13 +10,17 @@ ORFS = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES)) \
   $(if $(TOP_PARAMS),VERILOG_TOP_PARAMS="$(TOP_PARAMS)")
 
-# Synthesize the full design and time the netlist at both corners
+# Synthesize the full design, pad hold and time the netlist at both corners
 synth:
 	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	@echo "synth: yosys on $(SYN_DESIGN), log in $(SYN_WORK)/synth.log"
 	$(ORFS) synth > $(SYN_WORK)/synth.log 2>&1 || { tail -40 $(SYN_WORK)/synth.log; exit 1; }
 	@grep -E "Chip area|cells$$" $(SYN_REPORTS)/synth_stat.txt
+	@echo "synth: hold buffers, log in $(SYN_WORK)/synth_hold.log"
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_hold.tcl) RUN_LOG_NAME_STEM=synth_hold \
+	  > $(SYN_WORK)/synth_hold.log 2>&1 || { tail -20 $(SYN_WORK)/synth_hold.log; exit 1; }
+	@grep -E "RSZ-00(32|33|46)" $(SYN_WORK)/synth_hold.log
 	@echo "synth: timing at both corners, report in $(SYN_WORK)/synth_timing.log"
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_report.tcl) RUN_LOG_NAME_STEM=synth_report \
 	  > $(SYN_WORK)/synth_timing.log 2>&1 \

@@ -1,7 +1,7 @@
-# Timing of the synthesized netlist
+# Timing of the synthesized netlist with its hold buffers
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+load_design 1_synth_hold.odb 1_synth.sdc
 
 # Check the top-level constraints
 # Run this before the reset paths are left out. A crossing missing from the lists would
@@ -62,12 +62,14 @@ foreach cell $cells {
     incr flops
   }
 }
-puts "synth: [llength $cells] cells, $flops flops, $rams SRAM macros, $regfiles register file macros"
+set hold_buffers [llength [get_cells -quiet hold*]]
+puts "synth: [llength $cells] cells, $flops flops, $rams SRAM macros, $regfiles register file\
+ macros, $hold_buffers hold buffers"
 
 # Name what this run cannot see
 puts "synth: not timed before placement: clock tree latency and skew (the clocks are ideal,\
  and only the clock uncertainty stands for them), wire delay, the buffering of high-fanout\
- nets, hold buffers and the reset tree"
+ nets and the reset tree"
 if {[llength [get_clocks -quiet {clk_a clk_b}]] == 2} {
   puts "synth: hold is checked on every register to register path of the top, including the\
  port to port paths of the units, which their own layouts leave unchecked"
@@ -83,7 +85,7 @@ foreach clock [all_clocks] {
 
 # Count the hold misses by endpoint kind
 # Output ports miss against their hold budget and macro pins against the macro's own hold
-# time. Only a layout adds the hold buffers that pad them.
+# time.
 proc bn_hold_misses {corner} {
   set ends [find_timing_paths -path_delay min -scenes $corner -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]
