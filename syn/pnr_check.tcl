@@ -69,6 +69,7 @@ need_file $results/6_final.spef
 load_design 6_final.odb 6_final.sdc
 read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
+set sdc_text [string map [list "\\\n" " "] [read_text $results/6_final.sdc]]
 
 # Check the clocks and the input delays
 # A layout counts only at the clock period of the constraints, 2,220 ps, with delays on every
@@ -84,6 +85,50 @@ if {[llength [all_clocks]] == 0} {
 }
 if {![check_setup -verbose -no_input_delay -no_clock -loops]} {
   fail "an input without delays, an unclocked register or a combinational loop"
+}
+
+# Check both delays on every port
+# The final constraints give one port a line with -min or -max. Clock outputs (the gated clocks
+# of bn_pm) carry a clock instead.
+set budgets [dict create]
+foreach line [split $sdc_text "\n"] {
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{([^\}]*)\}\]\s*$} $line -> kind names]} {
+    continue
+  }
+  set bounds [regexp -all -inline -- {-min|-max} $line]
+  if {[llength $bounds] == 0} {
+    set bounds {-min -max}
+  }
+  foreach name $names {
+    foreach bound $bounds {
+      dict set budgets [string map {\\ ""} $name] $bound 1
+    }
+  }
+}
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [string map {\\ ""} [get_full_name $source]]
+  }
+}
+set ports 0
+set short 0
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [string map {\\ ""} [get_full_name $port]]
+  if {$name in $clock_sources} {
+    continue
+  }
+  incr ports
+  if {![dict exists $budgets $name -min] || ![dict exists $budgets $name -max]} {
+    incr short
+    if {$short <= 10} {
+      puts "pnr_check: FAIL port $name lacks a minimum or a maximum delay"
+    }
+  }
+}
+puts "pnr_check: $ports data ports, $short without both a minimum and a maximum delay"
+if {$short != 0 || $ports == 0} {
+  fail "$short ports without both delays"
 }
 
 # Count the unrouted signal nets
@@ -162,7 +207,6 @@ if {[llength $wr_clocks] > 0 && [llength $rd_clocks] > 0} {
 # The written file breaks a long command over lines ending in a backslash, and the value is
 # its last word.
 if {[llength $crossings] > 0} {
-  set sdc_text [string map [list "\\\n" " "] [read_text $results/6_final.sdc]]
   set limits {}
   foreach line [split $sdc_text "\n"] {
     if {[string match "set_max_delay *" $line]} {

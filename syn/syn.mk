@@ -17,10 +17,11 @@ synth:
 	@echo "synth: yosys on $(SYN_DESIGN), log in $(SYN_WORK)/synth.log"
 	$(ORFS) synth > $(SYN_WORK)/synth.log 2>&1 || { tail -40 $(SYN_WORK)/synth.log; exit 1; }
 	@grep -E "Chip area|cells$$" $(SYN_REPORTS)/synth_stat.txt
-	@echo "synth: hold buffers, log in $(SYN_WORK)/synth_hold.log"
+	@echo "synth: constraint check and hold buffers, log in $(SYN_WORK)/synth_hold.log"
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_hold.tcl) RUN_LOG_NAME_STEM=synth_hold \
-	  > $(SYN_WORK)/synth_hold.log 2>&1 || { tail -20 $(SYN_WORK)/synth_hold.log; exit 1; }
-	@grep -E "RSZ-00(32|33|46)" $(SYN_WORK)/synth_hold.log
+	  > $(SYN_WORK)/synth_hold.log 2>&1 \
+	  || { grep -E "^synth:" $(SYN_WORK)/synth_hold.log; tail -20 $(SYN_WORK)/synth_hold.log; exit 1; }
+	@grep -E "^synth:|RSZ-" $(SYN_WORK)/synth_hold.log
 	@echo "synth: timing at both corners, report in $(SYN_WORK)/synth_timing.log"
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/synth_report.tcl) RUN_LOG_NAME_STEM=synth_report \
 	  > $(SYN_WORK)/synth_timing.log 2>&1 \
@@ -37,10 +38,9 @@ units:
 	  yosys -q -l $(SYN_WORK)/units/yosys.log -c syn/units.tcl
 
 # Lay out every unit alone, one after another, and check each layout
-# The top is past 40,000 cells, so it is laid out unit by unit, each unit at full size but
-# bn_npt, which takes the reduced size of PNR_PARAMS_bn_npt. config.mk gives each unit its die
-# and thread count. Every unit runs even after one fails, and the target fails if any did.
-# This stays outside CI and takes hours.
+# The top, at about 397,000 cells, is laid out unit by unit. Every unit is at full size except
+# bn_npt, which takes the reduced size of PNR_PARAMS_bn_npt. Every unit runs even after one
+# fails, and the target fails unless all passed. This stays outside CI and takes hours.
 PNR_UNITS ?= bn_pm bn_owed bn_rx bn_xlat bn_regs bn_tx bn_npt bn_ord
 PNR_PARAMS_bn_npt = DATA_W 128 NUM_TAGS 8 CBUF_BYTES 8192 NP_DEPTH 8
 
@@ -49,20 +49,27 @@ pnr:
 	@mkdir -p $(SYN_WORK)
 	@rm -f $(SYN_WORK)/pnr_summary.txt
 	@$(foreach unit,$(PNR_UNITS),$(MAKE) --no-print-directory pnr-unit SYN_DESIGN=$(unit) \
-	  TOP_PARAMS="$(PNR_PARAMS_$(unit))" && echo "pnr: $(unit) passed" >> $(SYN_WORK)/pnr_summary.txt \
-	  || echo "pnr: $(unit) FAILED" >> $(SYN_WORK)/pnr_summary.txt;)
+	  TOP_PARAMS="$(PNR_PARAMS_$(unit))" || echo "pnr: $(unit) FAILED" >> $(SYN_WORK)/pnr_summary.txt;)
 	@cat $(SYN_WORK)/pnr_summary.txt
 	@test $$(grep -c "passed$$" $(SYN_WORK)/pnr_summary.txt) -eq $(words $(PNR_UNITS))
 
 # Run the layout flow on SYN_DESIGN at both corners, then check the result
-# TOP_PARAMS sets its parameters.
+# TOP_PARAMS sets its parameters. The flow does not notice a change of parameters, so a layout
+# left in SYN_WORK with other parameters stops the run.
+PNR_STAMP = $(SYN_WORK)/pnr_params_$(SYN_DESIGN).txt
+
 pnr-unit:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_WORK)
+	@if test -f $(PNR_STAMP) && test "$$(cat $(PNR_STAMP))" != "$(TOP_PARAMS)"; then \
+	  echo "pnr: $(SYN_DESIGN) in $(SYN_WORK) was run with other parameters, use another BUILD"; \
+	  exit 1; fi
+	@echo "$(TOP_PARAMS)" > $(PNR_STAMP)
 	@echo "pnr: OpenROAD flow on $(SYN_DESIGN), log in $(SYN_WORK)/pnr_$(SYN_DESIGN).log"
 	@$(ORFS) finish > $(SYN_WORK)/pnr_$(SYN_DESIGN).log 2>&1 \
 	  || { tail -40 $(SYN_WORK)/pnr_$(SYN_DESIGN).log; exit 1; }
 	@$(MAKE) --no-print-directory pnr-check
+	@echo "pnr: $(SYN_DESIGN) passed" >> $(SYN_WORK)/pnr_summary.txt
 
 # Read the routed layout's reports and time it at each corner
 pnr-check:
