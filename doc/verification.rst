@@ -1541,14 +1541,18 @@ check counts.
 Synthesis checks
 ================
 
-``make synth`` times the synthesized netlist for setup and hold at the slow
-and the fast corner before placement. On the top it first checks the
-constraints: every port must have a minimum and a maximum delay, no endpoint
-may be unconstrained, and every path between ``clk_a`` and ``clk_b`` must end
-at a crossing register under its maximum delay. It then fails on a negative
-setup or hold slack, and counts the hold misses at output ports, macro pins
-and register pins apart. Hold on the top includes the port to port paths of
-every unit, which the unit layouts leave to the top.
+``make synth`` first checks the constraints of the synthesized netlist: every
+port must have a minimum and a maximum delay, no endpoint may be
+unconstrained, and every path between ``clk_a`` and ``clk_b`` must end at a
+crossing register under its maximum delay. It then times hold at the slow and
+the fast corner with ideal clocks, counts the misses at output ports, macro
+pins and register pins apart, and fails on any register pin. Hold on the top
+includes the port to port paths of every unit, which the unit layouts leave
+to the top. The output ports and macro pins are driven by registers with
+little more than their clock-to-output delay, so OpenROAD's ``repair_timing``
+pads every endpoint under the layout's 10 ps hold margin with buffers
+(``syn/synth_hold.tcl``). The padded netlist is timed for setup and hold at
+both corners, and a negative slack fails the run.
 
 The posted and completion data arrays of bn_ord are ``fakeregfile_64x64``
 macros under synthesis, one per 64-bit lane. Their write pins are timed to
@@ -1560,26 +1564,27 @@ end a crossing at a read register.
 ===================== ============================ ============================
 Figure                Full size (``make synth``)   Reduced top (``GL_TOP_PARAMS``)
 ===================== ============================ ============================
-Cells                 395,814                      189,647
-Flops                 63,722                       33,626
+Cells                 405,829                      195,273
+Hold buffers          8,962                        4,345
+Flops                 63,788                       33,684
 SRAM macros           24                           32
 Register file macros  32                           8
-Setup, slow corner    +470.4 ps                    +438.6 ps
-Setup, fast corner    +862.8 ps                    +874.5 ps
-Hold, slow corner     -8.4 ps at 1,316 outputs     -8.4 ps at 544 outputs
-Hold, fast corner     -71.1 ps at 1,593 outputs,   -71.1 ps at 825 outputs,
-                      -21.6 ps at 3,752 macro pins -21.6 ps at 1,376 macro pins
-Crossing endpoints    479 each way, all excepted   477 each way, all excepted
+Setup, slow corner    +506.0 ps                    +494.3 ps
+Setup, fast corner    +808.2 ps                    +826.9 ps
+Hold, slow corner     +47.2 ps                     +47.2 ps
+Hold, fast corner     +10.8 ps                     +10.5 ps
+Crossing endpoints    483 each way, all excepted   481 each way, all excepted
 ===================== ============================ ============================
 
 The reduced top was run with ``make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'``.
-Both runs fail on hold, at top-level outputs driven straight from registers
-against the controllers' 5% output hold budget and at macro inputs driven
-straight from registers, because only a layout adds hold buffers and the top
-is not laid out. No register pin misses hold. Both runs also list six
-endpoints that only the reset tree reaches (the last two stages of each reset
-synchronizer and one ready flop of each bn_npt ingress), which are left
-untimed before placement on purpose.
+Before the hold buffers, both runs missed hold at top-level outputs driven
+from registers against the controllers' 5% output hold budget (full size:
+1,316 outputs at the slow corner, worst -8.4 ps, and 1,595 at the fast
+corner, worst -71.1 ps) and at macro inputs driven from registers (3,744
+macro pins at the fast corner, worst -21.6 ps), and no register pin missed
+it. Both runs also list six endpoints that only the reset tree reaches (the
+last two stages of each reset synchronizer and one ready flop of each bn_npt
+ingress), which are left untimed before placement on purpose.
 
 Gate-level runs
 ===============

@@ -91,9 +91,10 @@ rumur (Debian), Icarus Verilog and the OpenROAD flow scripts at `$FLOW_HOME`.
 | `make mutants-eqy` | eqy runs of the waived mutant rows and a killed control row (outside CI) |
 | `make ci-mutants` | Runs the share named by CI_MUTANTS, `mutants` (the whole table) by default |
 | `make model` | Murphi models of the ordering protocol (outside CI) |
-| `make synth` | Full-size synthesis on ASAP7 and its setup and hold timing at both corners (outside CI) |
+| `make synth` | Full-size synthesis on ASAP7, hold buffers for the ideal-clock netlist, and its setup and hold timing at both corners (outside CI) |
 | `make units` | Cells, flops and macros per unit instance, after `make synth` (outside CI) |
-| `make pnr` | The layout flow at both corners and the check of its reports (outside CI). `TOP_PARAMS` sets a reduced size, `SYN_DESIGN` lays out one unit alone |
+| `make pnr` | The layout flow of every unit at both corners, the check of each layout's reports and a summary that fails unless every unit passed (outside CI, hours) |
+| `make pnr-unit SYN_DESIGN=<unit>` | The layout and check of one unit, `TOP_PARAMS` sets its size (outside CI) |
 | `make gl-xcheck`, `make gl-test`, `make gl-rtl`, `make gl-compare` | The synthesized netlist of the reduced top leaving reset from X in Icarus, the posted, reads and tx_stall tests under transmit backpressure on it in Verilator, the same tests on the RTL at its sizes, and a cycle comparison of the two runs' transmit ports (outside CI) |
 | `make DV_CONFIGS=min test-top` | The sweep, link-down, flush and refusal_window tests at the smallest queue depths (outside CI) |
 | `make DV_CONFIGS=npdeep test-top` | refusal_window and refusal_window_ba at NP_DEPTH 32, at three clock settings (outside CI) |
@@ -124,12 +125,12 @@ performance rows are measured in the default build (DATA_W 512).
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 1,059 s on eight cores with nothing else running, 7,177 CPU-seconds: simulation lane 4,947 (lint and test 3,017, coverage 2, mutants 1,928), proof lane 2,229 (elab 14, formal 2,215). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | 396,867 cells, 63,788 flops, 24 SRAM macros and 32 register file macros. Setup met, worst +506.0 ps at the slow corner and +828.5 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps), and no register pin misses it. 483 crossing endpoints each way, all under their exceptions | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | 190,928 cells, 33,684 flops, 32 SRAM macros and 8 register file macros. Setup met, worst +494.3 ps at the slow corner and +826.9 ps at the fast corner before placement. Hold failed at output ports and macro pins (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps), and no register pin misses it. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | passed: 405,829 cells with 8,962 hold buffers, 63,788 flops, 24 SRAM macros and 32 register file macros. Slow corner setup +506.0 ps, hold +47.2 ps, fast corner setup +808.2 ps, hold +10.8 ps, before placement. Before the hold buffers, hold missed at output ports and macro pins only (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps). 483 crossing endpoints each way, all under their exceptions. 32 minutes | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | passed: 195,273 cells with 4,345 hold buffers, 33,684 flops, 32 SRAM macros and 8 register file macros. Slow corner setup +494.3 ps, hold +47.2 ps, fast corner setup +826.9 ps, hold +10.5 ps, before placement. Before the hold buffers, hold missed at output ports and macro pins only (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps). 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
-| Layout of each unit, both corners | every net routed, no DRC violation, no negative slack | see the layout table below | `make pnr SYN_DESIGN=<unit>` |
+| Layout of every unit, both corners | every net routed, no DRC violation, no negative slack, the stated clock, both delays on every port | see the layout table below | `make pnr`, `make pnr-unit` |
 
 ### Timing constraints
 
@@ -140,9 +141,13 @@ no document gives and which is an assumption. The hold uncertainty is 20 ps. The
 ports. Every path between the two clocks ends at a synchronizer or a dual-clock array read
 register under a 1,750 ps max delay, below the fastest source period, and carries no hold check.
 `make pnr-check` rejects a layout whose max delays exceed 1,750 ps. Layout repairs hold with a
-10 ps margin, and 20 ps in bn_ord. `make synth` checks setup and hold at both corners, which includes the port to
-port paths of every unit, and fails on a negative slack. Before placement it cannot see clock
-tree latency and skew, wire delay, high-fanout buffering, hold buffers or the reset tree.
+10 ps margin, and 20 ps in bn_ord. `make synth` first times hold at both corners with ideal
+clocks and fails if a register pin misses it, which covers the port to port paths of every
+unit. The top-level outputs, whose 5% hold budget and hold uncertainty ask for 131 ps after the
+clock edge, and the macro pins then get hold buffers to the same 10 ps margin (`syn/synth_hold.tcl`), because their
+registers drive them with little more than the clock-to-output delay. The padded netlist must
+show no negative setup or hold slack at either corner. Before placement `make synth` cannot see
+clock tree latency and skew, wire delay, high-fanout buffering or the reset tree.
 
 ### Layout
 
