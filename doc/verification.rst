@@ -1542,9 +1542,9 @@ Synthesis checks
 ================
 
 ``make synth`` first checks the constraints of the synthesized netlist: every
-port must have a minimum and a maximum delay, no endpoint may be
-unconstrained, and every path between ``clk_a`` and ``clk_b`` must end at a
-crossing register under its maximum delay. It then times hold at the slow and
+input must have a delay, no endpoint may be unconstrained, and every path
+between ``clk_a`` and ``clk_b`` must end at a crossing register under its
+maximum delay. It then times hold at the slow and
 the fast corner with ideal clocks, counts the misses at output ports, macro
 pins and register pins apart, and fails on any register pin. Hold on the top
 includes the port to port paths of every unit, which the unit layouts leave
@@ -1593,8 +1593,8 @@ The gate-level checks run outside CI on the synthesized netlist of the reduced
 top, whose sizes are set by GL_TOP_PARAMS in ``syn/syn.mk``. Point SYN_WORK at
 a ``make synth`` run of those sizes, or run ``make synth
 'TOP_PARAMS=$(GL_TOP_PARAMS)'`` in the same build folder first. The Yosys step of
-that synthesis took 309 CPU-seconds and 0.74 GB, and that of the full-size one
-668 CPU-seconds and 1.5 GB.
+that synthesis took 497 CPU-seconds and 0.73 GB, and that of the full-size one
+1,079 CPU-seconds and 1.4 GB.
 
 ``make gl-xcheck`` builds the netlist in Icarus with the platform's cell
 models and the fakeram7 and fakeregfile models from ``dv/gl``. Both resets are

@@ -73,8 +73,7 @@ export HOLD_SLACK_MARGIN ?= $(or $(BN_HOLD_MARGIN_$(DESIGN_NAME)),10)
 
 # Threads
 # Detailed routing takes memory by thread and by pin, and these counts keep each layout within a
-# 24 GB machine with nothing else running. bn_ord, with 7,452 pins, took 21.4 GB on two threads.
-# A NUM_CORES given to make overrides them.
+# 24 GB machine with nothing else running. A NUM_CORES given to make overrides them.
 BN_CORES_bn_ord = 2
 BN_CORES_bn_npt = 3
 BN_CORES_bn_regs = 4

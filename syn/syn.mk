@@ -37,10 +37,8 @@ units:
 	  $(if $(wildcard $(SYN_RESULTS)/1_2_yosys.v),UNITS_NETLIST=$(SYN_RESULTS)/1_2_yosys.v) \
 	  yosys -q -l $(SYN_WORK)/units/yosys.log -c syn/units.tcl
 
-# Lay out every unit alone, one after another, and check each layout
-# The top, at about 397,000 cells, is laid out unit by unit. Every unit is at full size except
-# bn_npt, which takes the reduced size of PNR_PARAMS_bn_npt. Every unit runs even after one
-# fails, and the target fails unless all passed. This stays outside CI and takes hours.
+# Lay out every unit alone and check each layout
+# bn_npt is laid out at the reduced size of PNR_PARAMS_bn_npt.
 PNR_UNITS ?= bn_pm bn_owed bn_rx bn_xlat bn_regs bn_tx bn_npt bn_ord
 PNR_PARAMS_bn_npt = DATA_W 128 NUM_TAGS 8 CBUF_BYTES 8192 NP_DEPTH 8
 

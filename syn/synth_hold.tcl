@@ -76,7 +76,7 @@ proc bn_hold_misses {corner} {
 
 # Stop on a register pin that misses hold
 # Padding is meant for the output ports and macro pins only, so a register to register miss
-# fails here rather than disappear under buffers. This covers the port to port paths of every
+# fails here rather than be hidden by buffers. This covers the port to port paths of every
 # unit, which the unit layouts leave to the top.
 if {![info exists ::env(CORNERS)] || [llength $::env(CORNERS)] == 0} {
   puts "synth: FAIL CORNERS is not set"

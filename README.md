@@ -125,8 +125,8 @@ performance rows are measured in the default build (DATA_W 512).
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
 | CI with the whole mutant table on two cores | within 30 minutes | passed in 1,059 s on eight cores with nothing else running, 7,177 CPU-seconds: simulation lane 4,947 (lint and test 3,017, coverage 2, mutants 1,928), proof lane 2,229 (elab 14, formal 2,215). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
-| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | passed: 405,829 cells with 8,962 hold buffers, 63,788 flops, 24 SRAM macros and 32 register file macros. Slow corner setup +506.0 ps, hold +47.2 ps, fast corner setup +808.2 ps, hold +10.8 ps, before placement. Before the hold buffers, hold missed at output ports and macro pins only (slow corner: 1,316 output ports, worst −8.4 ps; fast corner: 1,595 output ports, worst −71.1 ps, and 3,744 macro pins, worst −21.6 ps). 483 crossing endpoints each way, all under their exceptions. 32 minutes | `make synth` |
-| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | passed: 195,273 cells with 4,345 hold buffers, 33,684 flops, 32 SRAM macros and 8 register file macros. Slow corner setup +494.3 ps, hold +47.2 ps, fast corner setup +826.9 ps, hold +10.5 ps, before placement. Before the hold buffers, hold missed at output ports and macro pins only (slow corner: 544 output ports, worst −8.4 ps; fast corner: 823 output ports, worst −71.1 ps, and 1,376 macro pins, worst −21.6 ps). 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
+| Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | passed with 405,829 cells, 8,962 of them hold buffers. Setup +506.0 ps and hold +47.2 ps at the slow corner, setup +808.2 ps and hold +10.8 ps at the fast corner, before placement. 483 crossing endpoints each way, all under their exceptions. The run took 32 minutes, and the test plan (Synthesis checks) gives the rest | `make synth` |
+| Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | passed with 195,273 cells, 4,345 of them hold buffers. Setup +494.3 ps and hold +47.2 ps at the slow corner, setup +826.9 ps and hold +10.5 ps at the fast corner, before placement. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
 | The same tests on the RTL at the netlist's sizes | the same transmit cycles as the netlist | passed with the same figures, and all 19,058 cycles with a transmit valid equal | `make gl-rtl`, `make gl-compare` |
 | Reduced top netlist from X in Icarus | every control output known after reset | passed, 0 unknown samples in 400 cycles, with the register file macros | `make gl-xcheck` |
@@ -140,30 +140,52 @@ no document gives and which is an assumption. The hold uncertainty is 20 ps. The
 90 ps input transitions and 24 fF loads, and a unit laid out alone takes 50 ps and 12 fF at its
 ports. Every path between the two clocks ends at a synchronizer or a dual-clock array read
 register under a 1,750 ps max delay, below the fastest source period, and carries no hold check.
-`make pnr-check` rejects a layout whose max delays exceed 1,750 ps. Layout repairs hold with a
-10 ps margin, and 20 ps in bn_ord. `make synth` first times hold at both corners with ideal
-clocks and fails if a register pin misses it, which covers the port to port paths of every
-unit. The top-level outputs, whose 5% hold budget and hold uncertainty ask for 131 ps after the
-clock edge, and the macro pins then get hold buffers to the same 10 ps margin (`syn/synth_hold.tcl`), because their
-registers drive them with little more than the clock-to-output delay. The padded netlist must
-show no negative setup or hold slack at either corner. Before placement `make synth` cannot see
-clock tree latency and skew, wire delay, high-fanout buffering or the reset tree.
+Layout repairs hold with a 10 ps margin, and 20 ps in bn_ord.
+
+`make synth` first times hold at both corners with ideal clocks and fails if a register pin
+misses it, which covers the port to port paths of every unit. The top-level outputs, whose 5%
+hold budget and hold uncertainty ask for 131 ps after the clock edge, and the macro pins miss
+it, because their registers drive them with little more than the clock-to-output delay.
+`syn/synth_hold.tcl` then pads every endpoint under the layout's 10 ps margin with hold buffers,
+and the padded netlist must show no negative setup or hold slack at either corner. Before
+placement `make synth` cannot see clock tree latency and skew, wire delay, high-fanout
+buffering or the reset tree.
 
 ### Layout
 
+`make pnr` lays out the design unit by unit, as the requirements allow for a block past 40,000
+cells. The top has 396,867 cells before its hold buffers, and the flow here routes about 30,000
+cells an hour. It runs the OpenROAD flow on each unit of PNR_UNITS in turn (bn_pm, bn_owed,
+bn_rx, bn_xlat, bn_regs, bn_tx, bn_npt and bn_ord), reads each routed layout with
+`make pnr-check`, carries on after a failed unit and fails unless every unit passed. The
+verdicts are listed in `build/syn/pnr_summary.txt`. Every unit is laid out at full size except
+bn_npt, which has 80,112 cells at full size and is laid out at DATA_W 128, 8 tags, an 8 KB
+buffer and NP_DEPTH 8 (PNR_PARAMS_bn_npt in `syn/syn.mk`). The synchronizers, catches and reset
+synchronizers of the top and the wires between the units are timed by `make synth` alone.
+`make pnr-unit SYN_DESIGN=<unit>` lays out one unit, and TOP_PARAMS sets its size. A build
+folder holds one size of each unit, and `make pnr-unit` stops if it finds the unit laid out
+there with other parameters.
+
+`make pnr-check` passes a layout only if every net is routed, the router and its DRC report
+show no violation, no setup or hold slack is negative at the slow or the fast corner, every
+clock has the 2,220 ps period, every data port has both a minimum and a maximum delay, and
+every path between two clocks ends under a max delay of at most 1,750 ps with no hold check.
+
 Each unit is laid out alone with `syn/unit.sdc` (bn_ord with `syn/ord.sdc`, bn_owed with
-`syn/owed.sdc`), whose port budgets
-are taken from the clock at one of the unit's own registers. The queue inputs of bn_tx take
-theirs from a register on the egress clock, because its holding buffers capture them on
-clk_egr, whose tree a unit laid out alone builds apart from clk's. A unit leaves the hold of its
-port to port paths to the top, where `make synth` checks them. bn_ord keeps its data arrays in
-16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl` places by hand at the centre of a die
-of 194.4 um, set by its 7,452 pins, and repairs hold with a 20 ps margin instead of 10 ps. The
-flow here routes about 30,000 cells an hour. A detailed route takes 2 to 16 GB, and bn_ord's
-21.4 to 22.2 GB on two threads, which fits this 24 GB machine only with nothing else running or
-with a swap file (its last run shared the machine with CI and two synthesis runs and a 24 GB swap
-file, of which about 1 GB was used). The
-fakeram and fakeregfile Liberty files have one corner, so the same file serves both corners.
+`syn/owed.sdc`), whose port budgets are taken from the clock at one of the unit's own
+registers. The queue inputs of bn_tx take theirs from a register on the egress clock, because
+its holding buffers capture them on clk_egr, whose tree a unit laid out alone builds apart from
+clk's. A unit leaves the hold of its port to port paths to the top, where `make synth` checks
+them. bn_ord keeps its data arrays in 16 fakeregfile_64x64 macros, which `syn/ord_macros.tcl`
+places by hand at the centre of a die of 194.4 um, set by its 7,452 pins, and repairs hold with
+a 20 ps margin instead of 10 ps. The fakeram and fakeregfile Liberty files have one corner, so
+the same file serves both corners.
+
+Detailed routing takes memory by thread and by pin. `syn/config.mk` therefore sets the thread
+counts of bn_rx (4), bn_regs (4), bn_tx (6), bn_npt (3) and bn_ord (2), and the other units take
+every core. With these counts bn_ord's layout takes @ORDMEM@ and every other layout at most
+16 GB, which needs a 24 GB machine with nothing else running. `make pnr` takes about @TOTAL@
+hours in all.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
@@ -210,17 +232,13 @@ lost their names in synthesis.
 
 ## Known issues
 
-Each line gives the open item and its reason. The block is not a release, because
-bn_npt is laid out only at a reduced size, the whole top is not laid out, and the top-level
-netlist misses hold before placement.
+Each line gives the open item and its reason. The block is not a release, because the tests
+listed below as failing still fail, CI needs about an hour on two cores, and `make pnr` has not
+been run from start to end on the present tree (see the layout table).
 
-- Layout: bn_npt is laid out at the reduced size of its row only, and the whole top cannot be
-  laid out here at any size in the parameter table. bn_ord's layout needs 21 to 22 GB on two
-  threads, which fits the machine only with nothing else running or with a swap file, and a run
-  from scratch takes three to five hours.
-- Top hold before placement: `make synth` fails at both sizes on hold at the top-level outputs
-  and at the macro pins (see Measured results), because their registers drive them without the
-  hold buffers that only a layout of the top would add. No register pin misses hold.
+- Layout: the top is laid out unit by unit and bn_npt at a reduced size only (see Layout). No
+  layout of the whole top exists, and the wires between the units are timed before placement
+  only. bn_ord's layout and the time of `make pnr` are given under Layout.
 - Cross-unit timing: the live bits of the tags (NUM_TAGS wide) go from bn_npt_tags into bn_tx
   and bn_ord without a register, and the report of a read taken at the transmit port goes from
   the port's ready through bn_tx into the tag ages. Both are timed in the top synthesis only,
