@@ -71,9 +71,8 @@ read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 set sdc_text [string map [list "\\\n" " "] [read_text $results/6_final.sdc]]
 
-# Check the clocks and the input delays
-# A layout counts only at the clock period of the constraints, 2,220 ps, with delays on every
-# input.
+# Check the clocks
+# A layout counts only at the clock period of the constraints, 2,220 ps.
 foreach clock [all_clocks] {
   set period [get_property $clock period]
   if {abs($period - 2220.0) > 0.05} {
@@ -83,8 +82,8 @@ foreach clock [all_clocks] {
 if {[llength [all_clocks]] == 0} {
   fail "no clock in 6_final.sdc"
 }
-if {![check_setup -verbose -no_input_delay -no_clock -loops]} {
-  fail "an input without delays, an unclocked register or a combinational loop"
+if {![check_setup -verbose -no_clock -loops]} {
+  fail "an unclocked register or a combinational loop"
 }
 
 # Check both delays on every port
