@@ -189,12 +189,12 @@ hours in all.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
-| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +796.4 ps, +56.0 ps | +920.1 ps, +32.6 ps | 10 minutes on two threads, 1.9 GB |
-| bn_owed | 50 | passed: every net routed, 0 DRC violations, its one crossing endpoint under the 1,750 ps max delay with +1,602.1 ps of slack | +847.0 ps, +49.1 ps | +945.6 ps, +28.9 ps | 6 minutes on one thread, 0.9 GB |
+| bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +796.4 ps, +56.0 ps | +920.1 ps, +32.6 ps | 7 minutes on eight threads, 3.0 GB |
+| bn_owed | 50 | passed: every net routed, 0 DRC violations, its one crossing endpoint under the 1,750 ps max delay with +1,602.1 ps of slack | +847.0 ps, +49.1 ps | +945.6 ps, +28.9 ps | 2 minutes on eight threads, 2.0 GB |
 | bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
-| bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 16 minutes on four threads, 10.5 GB |
-| bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 47 minutes, detailed routing on six threads, 16.0 GB |
+| bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 34 minutes on four threads beside other runs, detailed routing 23 minutes, 10.4 GB |
+| bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 69 minutes on six threads beside other runs, detailed routing 40 minutes, 15.7 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,039 | passed: every net routed, 0 DRC violations, 1,898 hold buffers | +183.9 ps, +39.7 ps | +629.2 ps, +6.1 ps | 3 hours 34 minutes on three threads on a shared machine, detailed routing 2 hours 37 minutes, 12.1 GB |
 | bn_ord, full size | 50,072 | passed: every net routed, 0 DRC violations, 817 hold buffers, 797 and 34 crossing endpoints under the 1,750 ps max delay | +126.4 ps, +47.6 ps | +652.7 ps, +11.2 ps | 2 hours 54 minutes from scratch, detailed routing 1 hour 59 minutes on two threads, 21.4 GB |
 
