@@ -183,9 +183,9 @@ the same file serves both corners.
 
 Detailed routing takes memory by thread and by pin. `syn/config.mk` therefore sets the thread
 counts of bn_rx (4), bn_regs (4), bn_tx (6), bn_npt (3) and bn_ord (2), and the other units take
-every core. With these counts bn_ord's layout takes @ORDMEM@ and every other layout at most
-16 GB, which needs a 24 GB machine with nothing else running. `make pnr` takes about @TOTAL@
-hours in all.
+every core. With these counts bn_ord's layout takes 21.6 GB and every other layout at most
+16 GB, which needs a 24 GB machine with nothing else running. `make pnr` takes about 11 hours in
+all, by the times in the table below.
 
 | Unit and size | Cells after synthesis | Result | Slow corner (setup, hold) | Fast corner (setup, hold) | Run |
 |---|---|---|---|---|---|
@@ -196,14 +196,19 @@ hours in all.
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 34 minutes on four threads beside other runs, detailed routing 23 minutes, 10.4 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 69 minutes on six threads beside other runs, detailed routing 40 minutes, 15.7 GB |
 | bn_npt, DATA_W 128, 8 tags, 8 KB buffer, NP_DEPTH 8 | 23,039 | passed: every net routed, 0 DRC violations, 1,898 hold buffers | +183.9 ps, +39.7 ps | +629.2 ps, +6.1 ps | 3 hours 34 minutes on three threads on a shared machine, detailed routing 2 hours 37 minutes, 12.1 GB |
-| bn_ord, full size | 50,072 | passed: every net routed, 0 DRC violations, 817 hold buffers, 797 and 34 crossing endpoints under the 1,750 ps max delay | +126.4 ps, +47.6 ps | +652.7 ps, +11.2 ps | 2 hours 54 minutes from scratch, detailed routing 1 hour 59 minutes on two threads, 21.4 GB |
+| bn_ord, full size | 50,072 | passed: every net routed, 0 DRC violations, 817 hold buffers, 797 and 34 crossing endpoints under the 1,750 ps max delay | +126.4 ps, +47.6 ps | +652.7 ps, +11.2 ps | 3 hours 48 minutes on two threads, beside other runs for its first hour, detailed routing 2 hours 24 minutes, 21.6 GB |
 
-Every run in the table used the present RTL of its unit and the present constraints. bn_ord
-was laid out from the RTL of commit 033bc7b, which later commits leave unchanged apart from its
-checker. bn_regs' RTL has changed since its layout only in taking INT_RD_SLOTS from the package.
+Every run in the table used the present RTL of its unit and the present constraints, die and
+thread count. The runs of bn_pm, bn_owed, bn_rx, bn_xlat, bn_tx and bn_ord were made with the
+present `make pnr-unit` and read by the present `make pnr-check`. The bn_npt and bn_regs rows
+give earlier runs, which were read by a `make pnr-check` that did not yet check the clock period
+and both delays on every port. They were not laid out again after the change of the layout
+targets, because a run of bn_regs takes about an hour and a half and one of bn_npt three and a
+half. bn_regs' RTL has changed since its layout only in taking INT_RD_SLOTS from the package.
 Its elaborated netlist is identical to that of the laid-out RTL, compared by reading both in
-Yosys (read_slang, proc, opt_clean, write_verilog), which is not a make target. Each run was
-read by `make pnr-check`.
+Yosys (read_slang, proc, opt_clean, write_verilog), which is not a make target. The bn_pm,
+bn_owed, bn_rx, bn_tx and bn_ord runs gave the same slacks as their earlier runs on the same
+RTL.
 
 ### Cells, flops and macros per unit
 
