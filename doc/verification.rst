@@ -2003,7 +2003,8 @@ their depths and unbounded modes, coverage figures and mutant rows.
 The last complete measurement, ``.ci/run`` in a clean clone of the present
 tree with an empty HOME on eight cores with nothing else running, passed in
 1,059 s and 7,177 CPU-seconds. By that figure it needs close to an hour on two cores of its
-own. It has not been run on two cores.
+own. It has not been run on two cores. The present tree passed again in 1,615 s and
+7,396 CPU-seconds on eight cores beside a layout run.
 
 =========== ======== ======= ======================================================================
 Step        Wall (s) CPU (s) Result

@@ -124,7 +124,7 @@ performance rows are measured in the default build (DATA_W 512).
 | Murphi models | no error, no deadlock | 2 models clean (159,096 and 351,060 states), 4 fix-disabled runs find their counterexamples. The models cover the ordering protocol of bn_ord, not the transmit port | `make model` |
 | Mutants, the whole table (30 drawn rows and 21 written: five for assertions of the transmit unit, m35 to m39, five for the owed-read status, m46 to m50, six for the busy status, m51 to m56, two for the link-down count, m57 and m58, one for the posted drop flag of the transmit unit, m59, and two for the link-down count of completions, m60 and m61) | every mutant killed or waived | 49 killed, 0 survived, 2 waived (m20 and m21, not simulated in CI) | `make mutants` |
 | Mutant waivers | each waiver proved equivalent | m20 and m21 equivalent, the control m16 different | `make mutants-eqy` |
-| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,059 s on eight cores with nothing else running, 7,177 CPU-seconds: simulation lane 4,947 (lint and test 3,017, coverage 2, mutants 1,928), proof lane 2,229 (elab 14, formal 2,215). Not run on two cores. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
+| CI with the whole mutant table on two cores | within 30 minutes | passed in 1,059 s on eight cores with nothing else running, 7,177 CPU-seconds: simulation lane 4,947 (lint and test 3,017, coverage 2, mutants 1,928), proof lane 2,229 (elab 14, formal 2,215). Not run on two cores. The present tree passed again in 1,615 s and 7,396 CPU-seconds on eight cores beside a layout run. By its CPU time it would take about an hour on two cores, see Known issues | `.ci/run` |
 | Full-size synthesis on ASAP7 (DATA_W 512, 64 tags, 32 segments, 32 IDs, 32 KB buffers) | no negative slack at 450 MHz, every crossing under its exception | passed with 405,829 cells, 8,962 of them hold buffers. Setup +506.0 ps and hold +47.2 ps at the slow corner, setup +808.2 ps and hold +10.8 ps at the fast corner, before placement. 483 crossing endpoints each way, all under their exceptions. The run took 32 minutes, and the test plan (Synthesis checks) gives the rest | `make synth` |
 | Reduced top synthesis on ASAP7 (`GL_TOP_PARAMS`: DATA_W 128, 8 tags, 4 segments, 8 IDs, 8 KB buffers, smallest queues) | the same | passed with 195,273 cells, 4,345 of them hold buffers. Setup +494.3 ps and hold +47.2 ps at the slow corner, setup +826.9 ps and hold +10.5 ps at the fast corner, before placement. 481 crossing endpoints each way, all under their exceptions | `make synth 'TOP_PARAMS=$(GL_TOP_PARAMS)'` |
 | Posted, reads and tx_stall tests on the reduced top netlist (seed 11), transmit ready in 70%, 80% and 25% of cycles | pass as on the RTL, with posted and completion TLPs stalled in mid-TLP | passed, 216, 588 and 144 TLPs and reports matched, 0 scoreboard errors, 0 check failures, 0 protocol violations, 5,345 posted and 4,444 completion cycles stalled inside a TLP | `make gl-test` |
@@ -191,7 +191,7 @@ all, by the times in the table below.
 |---|---|---|---|---|---|
 | bn_pm, full size | 87 | passed: every net routed, 0 DRC violations | +796.4 ps, +56.0 ps | +920.1 ps, +32.6 ps | 7 minutes on eight threads, 3.0 GB |
 | bn_owed | 50 | passed: every net routed, 0 DRC violations, its one crossing endpoint under the 1,750 ps max delay with +1,602.1 ps of slack | +847.0 ps, +49.1 ps | +945.6 ps, +28.9 ps | 2 minutes on eight threads, 2.0 GB |
-| bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 43 minutes, 5.3 GB |
+| bn_xlat, full size | 8,879 | passed: every net routed, 0 DRC violations | +724.4 ps, +25.0 ps | +1,183.7 ps, +16.2 ps | 25 minutes on eight threads beside CI, detailed routing 10 minutes, 7.0 GB |
 | bn_regs, full size | 36,294 | passed: every net routed, 0 DRC violations | +268.9 ps, +32.9 ps | +801.1 ps, +18.9 ps | 93 minutes on four threads, 13.0 GB |
 | bn_rx, full size | 5,805 | passed: every net routed, 0 DRC violations, 5 hold buffers | +465.0 ps, +38.6 ps | +780.8 ps, +23.7 ps | 34 minutes on four threads beside other runs, detailed routing 23 minutes, 10.4 GB |
 | bn_tx, full size | 44,420 | passed: every net routed, 0 DRC violations, 131 hold buffers | +127.2 ps, +28.2 ps | +636.8 ps, +16.4 ps | 69 minutes on six threads beside other runs, detailed routing 40 minutes, 15.7 GB |
