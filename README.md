@@ -200,7 +200,7 @@ all, by the times in the table below.
 
 Every run in the table used the present RTL of its unit and the present constraints, die and
 thread count. The runs of bn_pm, bn_owed, bn_rx, bn_xlat, bn_tx and bn_ord were made with the
-present `make pnr-unit` and read by the present `make pnr-check`. The bn_npt and bn_regs rows
+present flow settings and read by the present `make pnr-check`. The bn_npt and bn_regs rows
 give earlier runs, which were read by a `make pnr-check` that did not yet check the clock period
 and both delays on every port. They were not laid out again after the change of the layout
 targets, because a run of bn_regs takes about an hour and a half and one of bn_npt three and a
