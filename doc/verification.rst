@@ -1544,9 +1544,9 @@ Synthesis checks
 ``make synth`` first checks the constraints of the synthesized netlist: every
 input must have a delay, no endpoint may be unconstrained, and every path
 between ``clk_a`` and ``clk_b`` must end at a crossing register under its
-maximum delay. It then times hold at the slow and
-the fast corner with ideal clocks, counts the misses at output ports, macro
-pins and register pins apart, and fails on any register pin. Hold on the top
+maximum delay. It then times hold at the slow and the fast corner with ideal
+clocks, counts the misses at output ports, macro pins and register pins apart,
+and fails on any register pin. Hold on the top
 includes the port to port paths of every unit, which the unit layouts leave
 to the top. The output ports and macro pins are driven by registers with
 little more than their clock-to-output delay, so OpenROAD's ``repair_timing``
